@@ -1,0 +1,17 @@
+rtl/ro_pkg.sv
+rtl/common/ro_reset_sync.sv
+rtl/common/ro_secded_enc.sv
+rtl/common/ro_secded_dec.sv
+rtl/common/ro_crc32.sv
+rtl/common/ro_crc8.sv
+rtl/mem/ro_ram_sp.sv
+rtl/mem/ro_ram_1r1w.sv
+rtl/ro_ingress.sv
+rtl/ro_fbuf.sv
+rtl/ro_flowtab.sv
+rtl/ro_alist.sv
+rtl/ro_ebrr.sv
+rtl/ro_egress.sv
+rtl/ro_guard.sv
+rtl/ro_csr.sv
+rtl/ro_tm.sv

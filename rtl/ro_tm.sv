@@ -1,0 +1,242 @@
+module ro_tm
+  import ro_pkg::*;
+(
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // crossbar
+  input  logic                       xbar_valid,
+  input  xbar_flit_t                 xbar_flit,
+  output logic                       xbar_ready,
+  output logic [NUM_FLOWS-1:0]       xbar_xoff,
+
+  // link
+  output logic                       link_valid,
+  output link_flit_t                 link_flit,
+  input  logic [CREDIT_RETURN_W-1:0] link_credit_return,
+  input  logic                       ack_valid,
+  input  link_ack_t                  ack,
+
+  // registers
+  input  logic [15:0]                paddr,
+  input  logic                       psel,
+  input  logic                       penable,
+  input  logic                       pwrite,
+  input  logic [31:0]                pwdata,
+  input  logic [3:0]                 pstrb,
+  input  logic [2:0]                 pprot,
+  output logic [31:0]                prdata,
+  output logic                       pready,
+  output logic                       pslverr,
+
+  output logic                       irq
+);
+
+  logic rst_sync_n;
+
+  csr_cfg_t csr_cfg;
+
+  tm_events_t ing_events;
+  tm_events_t fbuf_events;
+  tm_events_t sched_events;
+  tm_events_t egr_events;
+  tm_events_t guard_events;
+  tm_events_t all_events;
+
+  // ingress and buffer
+  logic ing_fbuf_write_valid_s1;
+  buf_write_t ing_fbuf_write_s1;
+  addr_t fbuf_ing_write_addr_s1;
+  count_t fbuf_free_count;
+  logic ing_sched_lookup_valid_s1;
+  flow_t ing_sched_lookup_flow_s1;
+  logic ing_sched_arrival_valid_s2;
+  arrival_t ing_sched_arrival_s2;
+  logic ing_guard_pkt_in_valid_s1;
+  pkt_in_t ing_guard_pkt_in_s1;
+  count_t ing_guard_open_count;
+
+  // scheduler and buffer
+  logic sched_fbuf_append_valid_s2;
+  pq_append_t sched_fbuf_append_s2;
+  logic sched_fbuf_pop_valid_s2;
+  flow_t sched_fbuf_pop_flow_s2;
+  logic fbuf_sched_pop_last_s2;
+  logic fbuf_sched_need_s2;
+  logic fbuf_pkt_end_valid_s3;
+  pkt_end_t fbuf_pkt_end_s3;
+  count_t fbuf_guard_read_count;
+
+  // buffer and egress
+  logic egr_fbuf_read_ok;
+  logic fbuf_egr_read_issue_s3;
+  logic fbuf_egr_flit_valid_s5;
+  buf_flit_t fbuf_egr_flit_s5;
+
+  // registers and scheduler tables
+  logic csr_sched_quantum_write_valid;
+  flow_t csr_sched_quantum_write_flow;
+  quantum_t csr_sched_quantum_write_value;
+  flow_t csr_sched_quantum_read_flow;
+  quantum_t sched_csr_quantum_read_value;
+
+  // error reports
+  logic ing_guard_err_valid;
+  err_report_t ing_guard_err;
+  logic fbuf_guard_err_valid;
+  err_report_t fbuf_guard_err;
+  logic sched_guard_err_valid;
+  err_report_t sched_guard_err;
+  logic egr_guard_err_valid;
+  err_report_t egr_guard_err;
+
+  // error log
+  logic guard_csr_log_valid;
+  err_report_t guard_csr_log_entry;
+  logic [$clog2(ERRLOG_DEPTH+1)-1:0] guard_csr_log_count;
+  logic guard_csr_log_overflow;
+  logic csr_guard_log_pop;
+  logic csr_guard_log_clear_overflow;
+  logic guard_csr_fatal_accounting;
+
+  ro_reset_sync u_reset_sync (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_sync_n (rst_sync_n)
+  );
+
+  ro_ingress u_ingress (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .cfg                       (csr_cfg),
+    .xbar_valid                (xbar_valid),
+    .xbar_flit                 (xbar_flit),
+    .xbar_ready                (xbar_ready),
+    .xbar_xoff                 (xbar_xoff),
+    .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
+    .ing_fbuf_write_s1         (ing_fbuf_write_s1),
+    .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+    .fbuf_free_count           (fbuf_free_count),
+    .ing_sched_lookup_valid_s1 (ing_sched_lookup_valid_s1),
+    .ing_sched_lookup_flow_s1  (ing_sched_lookup_flow_s1),
+    .ing_sched_arrival_valid_s2(ing_sched_arrival_valid_s2),
+    .ing_sched_arrival_s2      (ing_sched_arrival_s2),
+    .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
+    .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+    .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
+    .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
+    .ing_guard_open_count      (ing_guard_open_count),
+    .ing_guard_err_valid       (ing_guard_err_valid),
+    .ing_guard_err             (ing_guard_err),
+    .ing_events                (ing_events)
+  );
+
+  ro_fbuf u_fbuf (
+    .clk                        (clk),
+    .rst_n                      (rst_sync_n),
+    .cfg                        (csr_cfg),
+    .ing_fbuf_write_valid_s1    (ing_fbuf_write_valid_s1),
+    .ing_fbuf_write_s1          (ing_fbuf_write_s1),
+    .fbuf_ing_write_addr_s1     (fbuf_ing_write_addr_s1),
+    .fbuf_free_count            (fbuf_free_count),
+    .sched_fbuf_append_valid_s2 (sched_fbuf_append_valid_s2),
+    .sched_fbuf_append_s2       (sched_fbuf_append_s2),
+    .sched_fbuf_pop_valid_s2    (sched_fbuf_pop_valid_s2),
+    .sched_fbuf_pop_flow_s2     (sched_fbuf_pop_flow_s2),
+    .fbuf_sched_pop_last_s2     (fbuf_sched_pop_last_s2),
+    .fbuf_sched_need_s2         (fbuf_sched_need_s2),
+    .egr_fbuf_read_ok           (egr_fbuf_read_ok),
+    .fbuf_egr_read_issue_s3     (fbuf_egr_read_issue_s3),
+    .fbuf_pkt_end_valid_s3      (fbuf_pkt_end_valid_s3),
+    .fbuf_pkt_end_s3            (fbuf_pkt_end_s3),
+    .fbuf_guard_read_count      (fbuf_guard_read_count),
+    .fbuf_egr_flit_valid_s5     (fbuf_egr_flit_valid_s5),
+    .fbuf_egr_flit_s5           (fbuf_egr_flit_s5),
+    .fbuf_guard_err_valid       (fbuf_guard_err_valid),
+    .fbuf_guard_err             (fbuf_guard_err),
+    .fbuf_events                (fbuf_events)
+  );
+
+  // scheduler: ro_ebrr with its tables ro_flowtab and ro_alist
+  // @@SCHED@@
+
+  ro_egress u_egress (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .cfg                    (csr_cfg),
+    .egr_fbuf_read_ok       (egr_fbuf_read_ok),
+    .fbuf_egr_read_issue_s3 (fbuf_egr_read_issue_s3),
+    .fbuf_egr_flit_valid_s5 (fbuf_egr_flit_valid_s5),
+    .fbuf_egr_flit_s5       (fbuf_egr_flit_s5),
+    .link_valid             (link_valid),
+    .link_flit              (link_flit),
+    .link_credit_return     (link_credit_return),
+    .ack_valid              (ack_valid),
+    .ack                    (ack),
+    .egr_guard_err_valid    (egr_guard_err_valid),
+    .egr_guard_err          (egr_guard_err),
+    .egr_events             (egr_events)
+  );
+
+  ro_guard u_guard (
+    .clk                          (clk),
+    .rst_n                        (rst_sync_n),
+    .cfg                          (csr_cfg),
+    .fbuf_free_count              (fbuf_free_count),
+    .fbuf_guard_read_count        (fbuf_guard_read_count),
+    .ing_guard_open_count         (ing_guard_open_count),
+    .ing_guard_pkt_in_valid_s1    (ing_guard_pkt_in_valid_s1),
+    .ing_guard_pkt_in_s1          (ing_guard_pkt_in_s1),
+    .fbuf_pkt_end_valid_s3        (fbuf_pkt_end_valid_s3),
+    .fbuf_pkt_end_s3              (fbuf_pkt_end_s3),
+    .ing_guard_err_valid          (ing_guard_err_valid),
+    .ing_guard_err                (ing_guard_err),
+    .fbuf_guard_err_valid         (fbuf_guard_err_valid),
+    .fbuf_guard_err               (fbuf_guard_err),
+    .sched_guard_err_valid        (sched_guard_err_valid),
+    .sched_guard_err              (sched_guard_err),
+    .egr_guard_err_valid          (egr_guard_err_valid),
+    .egr_guard_err                (egr_guard_err),
+    .guard_csr_log_valid          (guard_csr_log_valid),
+    .guard_csr_log_entry          (guard_csr_log_entry),
+    .guard_csr_log_count          (guard_csr_log_count),
+    .guard_csr_log_overflow       (guard_csr_log_overflow),
+    .csr_guard_log_pop            (csr_guard_log_pop),
+    .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
+    .guard_csr_fatal_accounting   (guard_csr_fatal_accounting),
+    .guard_events                 (guard_events)
+  );
+
+  assign all_events = ing_events | fbuf_events | sched_events | egr_events | guard_events;
+
+  ro_csr u_csr (
+    .clk                           (clk),
+    .rst_n                         (rst_sync_n),
+    .paddr                         (paddr),
+    .psel                          (psel),
+    .penable                       (penable),
+    .pwrite                        (pwrite),
+    .pwdata                        (pwdata),
+    .pstrb                         (pstrb),
+    .pprot                         (pprot),
+    .prdata                        (prdata),
+    .pready                        (pready),
+    .pslverr                       (pslverr),
+    .irq                           (irq),
+    .cfg                           (csr_cfg),
+    .events                        (all_events),
+    .csr_sched_quantum_write_valid (csr_sched_quantum_write_valid),
+    .csr_sched_quantum_write_flow  (csr_sched_quantum_write_flow),
+    .csr_sched_quantum_write_value (csr_sched_quantum_write_value),
+    .csr_sched_quantum_read_flow   (csr_sched_quantum_read_flow),
+    .sched_csr_quantum_read_value  (sched_csr_quantum_read_value),
+    .guard_csr_log_valid           (guard_csr_log_valid),
+    .guard_csr_log_entry           (guard_csr_log_entry),
+    .guard_csr_log_count           (guard_csr_log_count),
+    .guard_csr_log_overflow        (guard_csr_log_overflow),
+    .csr_guard_log_pop             (csr_guard_log_pop),
+    .csr_guard_log_clear_overflow  (csr_guard_log_clear_overflow),
+    .guard_csr_fatal_accounting    (guard_csr_fatal_accounting)
+  );
+
+endmodule
