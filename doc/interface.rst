@@ -1,0 +1,503 @@
+Runoff-TM interface specification
+=================================
+
+Runoff-TM (top module ``ro_tm``) is the egress traffic manager of one switch output port.
+Flits from the crossbar are stored in a shared buffer of ``BUF_FLITS`` entries and queued per flow.
+An Eligibility-Based Round Robin (EBRR) scheduler picks one packet at a time, and the packet's flits
+leave on the link with a sequence number and a CRC.
+This document specifies what is seen at the ports and registers. It is the reference for the
+testbench and the transaction-level model. The algorithm is the one of "Eligibility-Based Round
+Robin for fair and efficient packet scheduling in wormhole switching networks", section 3 (Figure 3).
+
+Parameters
+----------
+
+All sizes come from the package ``ro_pkg``. The proof size is selected with the macro
+``RO_PROOF_SIZE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Full size
+     - Proof size
+     - Meaning
+   * - ``NUM_FLOWS``
+     - 512
+     - 4
+     - flows (flow ID width ``FLOW_W``: 9 and 2)
+   * - ``BUF_FLITS``
+     - 1,024
+     - 16
+     - buffer entries, four banks
+   * - ``NUM_LISTS`` (q)
+     - 8
+     - 4
+     - active lists
+   * - ``MAX_PKT_LEN`` (L)
+     - 128
+     - 4
+     - longest packet in flits
+   * - ``QUANTUM_MIN`` .. ``QUANTUM_MAX``
+     - 19 .. 4,095
+     - 2 .. 7
+     - valid quanta, ceil(L/(q-1)) and 2^QUANTUM_W - 1
+   * - ``RC_W``
+     - 16
+     - 5
+     - width of the round counter and of every EC
+   * - ``LINK_CREDITS``
+     - 64
+     - 4
+     - downstream buffer credits
+   * - ``REPLAY_DEPTH``
+     - 64
+     - 4
+     - most unacknowledged flits
+   * - ``SEQ_W``
+     - 8
+     - 4
+     - sequence number width
+   * - ``XOFF_LAG``
+     - 2
+     - 2
+     - crossbar reaction time to ``xbar_xoff``, in cycles
+
+The data path is 256 bits wide at both sizes.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Structured ports use the packed types of ``ro_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 2.5 ns target
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, also APB ``PRESETn``
+   * - ``xbar_valid``
+     - in
+     - 1
+     - crossbar flit valid
+   * - ``xbar_flit``
+     - in
+     - ``xbar_flit_t``
+     - ``data[255:0]``, ``parity[3:0]``, ``head``, ``tail``, ``flow``
+   * - ``xbar_ready``
+     - out
+     - 1
+     - the port takes the flit (a register)
+   * - ``xbar_xoff``
+     - out
+     - ``NUM_FLOWS``
+     - per flow, high while the flow holds at least the flow cap (a register)
+   * - ``link_valid``
+     - out
+     - 1
+     - a flit is on the link this cycle
+   * - ``link_flit``
+     - out
+     - ``link_flit_t``
+     - ``data``, ``flow``, ``head``, ``tail``, ``stomp``, ``seq``, ``crc``
+   * - ``link_credit_return``
+     - in
+     - 2
+     - credits returned this cycle, 0 to 3
+   * - ``ack_valid``
+     - in
+     - 1
+     - an acknowledge is present
+   * - ``ack``
+     - in
+     - ``link_ack_t``
+     - ``nak``, ``seq``, ``check[7:0]``
+   * - ``paddr`` .. ``pslverr``
+     - in/out
+     - APB4
+     - ``paddr[15:0]``, ``psel``, ``penable``, ``pwrite``, ``pwdata[31:0]``, ``pstrb[3:0]``,
+       ``pprot[2:0]``, ``prdata[31:0]``, ``pready``, ``pslverr``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt (a register)
+
+Clock and reset
+---------------
+
+``rst_n`` clears the port at once and is released through a two-stage synchronizer. While
+``rst_n`` is low and in the two cycles after it rises, ``xbar_ready``, ``link_valid``,
+``xbar_xoff``, ``pready`` and ``irq`` are low, and ``link_credit_return`` and ``ack_valid`` are
+ignored. No table needs an initialization pass, so ``xbar_ready`` can be high from the third
+rising edge after ``rst_n`` rises and an APB access can complete from then on.
+
+A reset in mid-traffic discards every stored packet, the open packet, the scheduler state, all
+counters, the error log and every register value (registers return to their reset values). The
+link partner must be reset with the port. After reset the link starts again with sequence number 0
+and ``LINK_CREDITS`` credits. The crossbar is not assumed to be reset. Flits of a packet that it
+was sending are head-less when they arrive after the reset and are discarded (see "Head-less
+flits").
+
+Crossbar interface
+------------------
+
+A flit is transferred in every cycle in which ``xbar_valid`` and ``xbar_ready`` are both high.
+Once ``xbar_valid`` is high it must stay high, with the flit unchanged, until the transfer. Packets
+are contiguous: after a head only flits of that packet are sent until its tail, and ``head`` and
+``tail`` are both set on a 1-flit packet. ``flow`` must be valid on the head and is ignored on
+other flits. ``parity[k]`` is even parity over ``data[64k+63:64k]`` (the XOR of the 64 data bits
+and the parity bit is 0).
+
+``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
+when a packet is open, or when at least ``MAX_PKT_LEN`` entries are free once every transferred
+flit is stored. A head is therefore accepted only with room for the longest packet, and the flits
+of an open packet always find space.
+
+``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
+count grows by the packet's stored length when its tail is stored and shrinks by the packet's sent
+length when its tail is read for the link. A tail transferred in cycle t is counted in
+``xbar_xoff`` from cycle t+3 at the latest, and a tail that leaves on the link in cycle u is
+uncounted from cycle u at the latest. A new ``FLOW_CAP`` is applied to every flow within
+``NUM_FLOWS`` + 4 cycles of the write.
+
+The crossbar reacts to ``xbar_xoff`` within ``XOFF_LAG`` cycles: it does not start presenting a head
+of flow ``f`` in cycle p if ``xbar_xoff[f]`` was high in cycle p - ``XOFF_LAG``. A head is presented
+first in the cycle in which ``xbar_valid`` rises with it, or in the cycle after the previous
+transfer. The port discards a head, with all flits of its packet, only if ``xbar_xoff`` of its flow
+was high in every cycle from p - ``XOFF_LAG`` to p, where p is the cycle in which that head was
+first presented. A crossbar that obeys ``xbar_xoff`` therefore never loses a packet, however long
+``xbar_ready`` holds the head. A flow can exceed its cap by at most (``XOFF_LAG`` + 4) x
+``MAX_PKT_LEN`` flits.
+
+Link interface
+--------------
+
+A flit is on the link in every cycle with ``link_valid`` high. Every flit of a packet carries the
+packet's flow, ``head`` is set on the first and ``tail`` on the last. A packet ended by an error
+has ``tail`` and ``stomp`` set on its last flit, and the receiver discards the whole packet.
+When ``link_valid`` is low the other fields are zero.
+
+Sequence numbers. The first flit after reset has ``seq`` 0 and each further flit the next number
+modulo 2^``SEQ_W``.
+
+CRC. ``crc`` is a 32-bit CRC with polynomial 0x1EDC6F41 and initial value 0xFFFFFFFF, without
+reflection and without a final inversion. The message is the concatenation
+{``data``, ``flow``, ``head``, ``tail``, ``stomp``, ``seq``}, which is the packed ``link_flit_t``
+without its ``crc`` field, taken from its most significant bit. For each message bit b the register
+is updated as: feedback = crc[31] XOR b, crc = (crc << 1) XOR (feedback ? 0x1EDC6F41 : 0).
+
+Credits. The port holds ``LINK_CREDITS`` credits after reset. Each flit put on the link uses one,
+and ``link_credit_return`` returns 0 to 3 in a cycle. A credit returned in cycle t can be used by a
+flit that leaves in cycle t+5 at the latest. The partner never holds more than ``LINK_CREDITS`` credits'
+worth of flits, so the returns never bring the count above ``LINK_CREDITS``.
+
+Acknowledges. ``check`` is a CRC-8 with polynomial 0x07, initial value 0, no reflection and no final
+inversion, over {``nak``, ``seq``} from its most significant bit. An acknowledge with a wrong
+``check`` is dropped and counted (``ack_damaged``). An ACK (``nak`` = 0) for sequence number s
+acknowledges every flit up to and including s if s is outstanding, that is between the oldest
+unacknowledged flit and the last flit sent in serial order; any other ACK is ignored. At most
+``REPLAY_DEPTH`` flits are unacknowledged. A flit acknowledged in cycle t frees its slot for a flit
+that leaves in cycle t+5 at the latest. A NAK is counted (``nak``); the go-back-N replay that it starts is not
+built yet (see "Errors").
+
+Latency. A head transferred in cycle t at an idle port (no packet in service, nothing queued,
+credits and window available) is on the link in cycle t+6. After the first flit of a packet, a flit
+leaves in every cycle while the flit has arrived, credits and window are available and no bank
+conflict delays the read. A flit of an open packet transferred in cycle t can leave in cycle t+5 at
+the earliest (cut-through).
+
+Scheduling
+----------
+
+The scheduler follows Figure 3 of the EBRR paper with credit C_i, quantum phi_i, eligibility round
+EC_i, round counter RC and active list EC_i mod q. Each flow is IDLE (no packet), QUEUED (in exactly
+one active list) or IN_SERVICE (its packet is being read). After reset RC is 0, every flow is IDLE
+and every flow counts as stale, so its first activation gets a fresh quantum.
+
+Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2.
+The scheduler selects a new packet in a cycle s when the buffer's read engine has no packet, or
+when it reads the tail of its packet in s. The tail of a packet is read 3 cycles before the tail
+leaves on the link, so a model can place every scheduler cycle from the link stream. In every
+cycle the following steps are applied in order, each seeing the result of the one before.
+
+1. Arrival. The packet joins its flow's queue. An IDLE flow is activated: its phi becomes the
+   configured quantum; if the flow is stale or RC > EC (serial order), it is fresh and gets
+   C = phi and EC = RC, otherwise C = min(C, phi) and EC is kept; it is appended to list EC mod q and
+   becomes QUEUED. An arrival for a QUEUED or IN_SERVICE flow only adds to its queue.
+2. Charge. When the tail of the packet in service is read, its flow is charged C = C - n, where n
+   is the number of flits sent for the packet. If C <= 0 then k = 1 + floor(-C/phi), EC = RC + k
+   and C = C + k x phi; otherwise EC = RC. If the flow has queued packets it is appended to list
+   EC mod q and becomes QUEUED, else it becomes IDLE.
+3. New round. If the current list (RC mod q) is empty, RC advances to the next non-empty list in
+   the order RC+1, RC+2, .. RC+q-1, by as many rounds as lists passed. If every list is empty RC
+   stays.
+4. Selection. If the read engine needs a packet and the current list is not empty, the flow at
+   its head leaves the list, its oldest packet is taken and the flow becomes IN_SERVICE.
+
+RC > EC is taken in serial order: RC > EC when (RC - EC) mod 2^RC_W lies in 1 .. 2^(RC_W-1) - 1.
+A flow whose EC falls more than 2^(RC_W-1) - q rounds behind RC must still be judged stale. The
+aging sweep that guarantees this (a stale flag set for every IDLE flow whose EC is behind RC, each
+flow visited at least once every 4,096 cycles) is not built yet and is listed as a known issue.
+
+A selected packet's head is read in the cycle after the selection at the earliest, and leaves on
+the link 3 cycles after it is read. A lone flow sending 1-flit packets is charged and selected again
+in the cycle of each tail read.
+
+Quanta. A quantum written through APB is stored as the flow's configured quantum and becomes its
+phi at the flow's next activation (step 1). An activation in scheduler cycle a sees every quantum
+write whose access completed (``pready`` high) in cycle a-2 or earlier; a write that completes in
+cycle a-1 or a may or may not be seen. A flow keeps its phi while it is QUEUED or IN_SERVICE, so a
+quantum rewritten while the flow is backlogged changes nothing until the flow has gone IDLE and
+is activated again.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - arrival of flow X and charge of flow A, both to one list
+     - X is placed ahead of A
+   * - arrival for the flow being charged
+     - the arrival is applied first, so the charged flow has backlog and is re-queued
+   * - arrival of X at an idle port, selection in the same cycle
+     - X is selected in that cycle (its packet is granted directly)
+   * - charge of A that leaves the current list empty, selection
+     - the new round sees A's new list, so a lone flow is selected again at once
+   * - append and pop of one packet queue
+     - the append is applied first; a pop of an empty queue returns the appended packet
+   * - APB quantum write and activation of that flow
+     - order free for a write completing in cycle a-1 or a (see "Quanta")
+   * - counter clear by APB and a counted event
+     - the clear wins and the event is not counted
+   * - IRQ_STATUS write of 1 and a new event of that bit
+     - the bit stays set
+   * - error log pop and a new error
+     - both take effect
+   * - two reports to the error log in one cycle
+     - both are logged in the order ingress, buffer, scheduler, egress, as far as space allows
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+     - Built
+   * - ingress parity error on a flit
+     - the flit is stored with a poison mark and sent with ``stomp`` set; counted
+       ``parity_error``, logged
+     - yes (the drain of the rest of the packet is not built, its remaining flits are sent)
+   * - head for a flow whose xoff rule applies
+     - head and packet discarded at intake, counted ``discard_xoff``, logged
+     - yes
+   * - head-less flit (no packet open, ``head`` = 0)
+     - discarded without storing, counted ``discard_headless``, logged once per run of such flits
+     - yes
+   * - missing tail (head while a packet is open)
+     - the open packet ends with an added flit of zero data with ``tail`` and ``stomp`` set, the
+       new head proceeds; counted ``missing_tail``, logged
+     - yes
+   * - over-length (no tail by flit ``MAX_PKT_LEN`` register)
+     - that flit is stored with ``tail`` and ``stomp`` set and the rest of the packet is discarded
+       at intake; counted ``overlength``, logged
+     - yes
+   * - head accepted with fewer than ``MAX_PKT_LEN`` free entries (only after a missing tail)
+     - head and packet discarded, counted ``discard_nospace``
+     - yes
+   * - single-bit ECC error on a buffer read
+     - corrected, counted ``ecc_corrected``, logged with the address
+     - yes (the scrub is not built)
+   * - double-bit ECC error on a buffer read
+     - the flit is sent with ``stomp`` set; counted ``ecc_uncorrectable``, logged
+     - partly: the stomp on the packet's last flit, the drain and the quarantine are not built
+   * - flowtab parity error
+     - counted ``flowtab_parity``, logged
+     - partly: quarantine not built
+   * - damaged acknowledge
+     - dropped, counted ``ack_damaged``, logged
+     - yes
+   * - NAK, replay timeout
+     - go-back-N replay from the sequence number (NAK) or the oldest unacknowledged flit
+       (timeout)
+     - no: a NAK is counted and ignored
+   * - stall timeout
+     - packet stomped, rest drained
+     - no
+   * - free plus queued flits not equal to ``BUF_FLITS``
+     - fatal: STATUS.FATAL_ACCOUNTING set, logged, interrupt
+     - yes
+
+Registers
+---------
+
+The registers are 32 bits wide on APB4 at byte addresses. Every access takes exactly one wait
+state: ``pready`` is high in the second cycle of the access phase. ``pstrb`` and ``pprot`` are
+ignored and every write is of the whole word. ``pslverr`` is given with ``pready`` for an unmapped
+address (read data 0, no effect) and for a value out of range (the register keeps its value).
+Writes to read-only registers are ignored without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x0000
+     - ID
+     - RO
+     - 0x524F0100
+     - block identifier and version
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 QUARANTINE_HOLD, keeps quarantined flows for software
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - bit 0 FATAL_ACCOUNTING (sticky), bits 15:8 error log entries, bit 16 error log overflow
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 ECC_CORRECTED, 1 ECC_UNCORRECTABLE, 2 INGRESS, 3 STALL, 4 LINK, 5 FATAL,
+       6 FLOWTAB, 7 ERRLOG_OVERFLOW
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits, ``irq`` = OR of (IRQ_STATUS AND IRQ_ENABLE), one cycle later
+   * - 0x0020
+     - FLOW_CAP
+     - RW
+     - 1,024
+     - flits a flow may hold before its xoff rises, 0 to ``BUF_FLITS``
+   * - 0x0024
+     - MAX_PKT_LEN
+     - RW
+     - 128
+     - over-length limit in flits, 1 to ``MAX_PKT_LEN``
+   * - 0x0028
+     - STALL_LIMIT
+     - RW
+     - 4,096
+     - bits 15:0, stall watchdog limit in cycles (0 disables)
+   * - 0x002C
+     - REPLAY_TIMEOUT
+     - RW
+     - 256
+     - bits 15:0, replay timeout in cycles
+   * - 0x0030
+     - SCRUB_INTERVAL
+     - RW
+     - 64
+     - bits 15:0, cycles between scrub reads (0 disables)
+   * - 0x0034
+     - NAK_LIMIT
+     - RW
+     - 8
+     - bits 7:0, NAKs of one sequence number in a row before a fatal link error
+   * - 0x0040
+     - ERRLOG_ENTRY
+     - RO
+     - 0
+     - oldest entry: bits 3:0 type, bits 4+FLOW_W-1:4 flow, bits 31:16 information; 0 when empty
+   * - 0x0044
+     - ERRLOG_POP
+     - WO
+     - n/a
+     - any write removes the oldest entry; reads 0
+   * - 0x0048
+     - ERRLOG_CTRL
+     - W1C
+     - n/a
+     - bit 0 clears the overflow flag; reads 0
+   * - 0x0100 + 4i
+     - COUNTER[i]
+     - RO, write clears
+     - 0
+     - 32-bit wrapping count of cycles with event i (table below)
+   * - 0x1000 + 4f
+     - QUANTUM[f]
+     - RW
+     - 128
+     - configured quantum of flow f, ``QUANTUM_MIN`` to ``QUANTUM_MAX``
+
+A field of a range-checked register is compared as the whole 32-bit ``pwdata``, so set upper bits
+make the value out of range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Counter
+     - i
+     - Counter
+   * - 0
+     - flit_in (flits stored)
+     - 10
+     - overlength
+   * - 1
+     - pkt_in (tails stored)
+     - 11
+     - missing_tail
+   * - 2
+     - flit_sent (link flits)
+     - 12
+     - ecc_corrected
+   * - 3
+     - pkt_sent (link tails)
+     - 13
+     - ecc_uncorrectable
+   * - 4
+     - stomp_sent (link tails with stomp)
+     - 14
+     - flowtab_parity
+   * - 5
+     - discard_xoff (packets)
+     - 15
+     - stall_timeout
+   * - 6
+     - discard_headless (flits)
+     - 16
+     - replay
+   * - 7
+     - discard_quarantine (packets)
+     - 17
+     - nak
+   * - 8
+     - discard_nospace (packets)
+     - 18
+     - ack_damaged
+   * - 9
+     - parity_error (flits)
+     - 19
+     - replay_timeout
+
+Error log types: 1 parity, 2 over-length, 3 missing tail, 4 head-less, 5 ECC corrected,
+6 ECC uncorrectable, 7 pointer, 8 flowtab parity, 9 stall, 10 damaged acknowledge, 11 NAK,
+12 replay timeout, 13 NAK limit, 14 accounting, 15 xoff discard. The log holds 16 entries; an
+error that finds it full sets the overflow flag.
+
+IRQ_STATUS bits are set by: ECC_CORRECTED by ``ecc_corrected``; ECC_UNCORRECTABLE by
+``ecc_uncorrectable``; INGRESS by ``parity_error``, ``overlength``, ``missing_tail``,
+``discard_headless``, ``discard_xoff`` or ``discard_nospace``; STALL by ``stall_timeout``; LINK by
+``nak``, ``ack_damaged`` or ``replay_timeout``; FATAL when a fatal status bit rises; FLOWTAB by
+``flowtab_parity``; ERRLOG_OVERFLOW when the overflow flag rises.
