@@ -1,0 +1,55 @@
+# Runoff-TM build and test targets. Tool commands come from tools/tools.mk.
+
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_F := rtl/ro_tm.f
+TB_F := dv/tb/ro_tm_tb.f
+SIZES := full proof
+size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
+size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
+
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator unit elab clean
+
+all: ci
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for size in $(SIZES); do \
+	  echo "lint: Verilator -Wall, $$size size"; \
+	  verilator --lint-only -Wall --top-module ro_tm rtl/lint/waivers.vlt -f $(RTL_F) \
+	    $$( [ $$size = proof ] && echo +define+RO_PROOF_SIZE ) || exit 1; \
+	done
+
+lint-slang:
+	@for size in $(SIZES); do \
+	  echo "lint: slang, $$size size"; \
+	  slang --top ro_tm -f $(RTL_F) -Weverything --quiet \
+	    $$( [ $$size = proof ] && echo -DRO_PROOF_SIZE ) || exit 1; \
+	done
+
+test: test-sim test-verilator
+
+test-sim:
+	python3 scripts/run_tests.py --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --define-prefix '$(SIM_DEFINE_PREFIX)' --jobs $(JOBS) --out $(BUILD)/tests \
+	  dv/tests/cases/unit.txt dv/tests/cases/regression.txt
+
+# the top-level testbench also builds and runs in Verilator, which later measures coverage
+test-verilator:
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  --top-module ro_tm_tb -f $(TB_F) -Mdir $(BUILD)/verilator -o ro_tm_tb >$(BUILD)/verilator.log 2>&1 \
+	  || { tail -40 $(BUILD)/verilator.log; exit 1; }
+	$(BUILD)/verilator/ro_tm_tb +TEST=smoke +SEED=1 | tee $(BUILD)/verilator_smoke.log | tail -3
+	grep -q '^TEST smoke PASSED' $(BUILD)/verilator_smoke.log
+
+elab:
+	$(ELAB_RUN) -f $(RTL_F)
+
+clean:
+	rm -rf $(BUILD)
