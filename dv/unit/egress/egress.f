@@ -1,0 +1,8 @@
+rtl/ro_pkg.sv
+rtl/common/ro_crc32.sv
+rtl/common/ro_crc8.sv
+rtl/ro_egress.sv
+rtl/ro_guard.sv
+dv/checkers/ro_egress_checker.sv
+dv/checkers/ro_guard_checker.sv
+dv/unit/egress/tb_egress.sv
