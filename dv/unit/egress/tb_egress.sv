@@ -305,13 +305,13 @@ module tb_egress;
 
   // acknowledge driver, called on a falling edge
   task automatic send_ack(input logic nak, input seq_t seq, input bit damage);
-    ack_valid <= 1'b1;
-    ack.nak   <= nak;
-    ack.seq   <= seq;
-    ack.check <= serial_crc8(nak, seq) ^ (damage ? 8'(1 << $urandom_range(7)) : 8'h00);
+    ack_valid = 1'b1;
+    ack.nak   = nak;
+    ack.seq   = seq;
+    ack.check = serial_crc8(nak, seq) ^ (damage ? 8'(1 << $urandom_range(7)) : 8'h00);
     @(negedge clk);
-    ack_valid <= 1'b0;
-    ack <= '0;
+    ack_valid = 1'b0;
+    ack = '0;
   endtask
 
   // partner acknowledge of everything received so far
@@ -361,10 +361,229 @@ module tb_egress;
     end
   end
 
+  // guard with a buffer model that keeps its counts consistent
+  count_t fbuf_free_count;
+  count_t fbuf_guard_read_count;
+  count_t ing_guard_open_count;
+  logic ing_guard_pkt_in_valid_s1;
+  pkt_in_t ing_guard_pkt_in_s1;
+  logic fbuf_pkt_end_valid_s3;
+  pkt_end_t fbuf_pkt_end_s3;
+  logic [3:0] report_valid;
+  err_report_t [3:0] report;
+  logic guard_csr_log_valid;
+  err_report_t guard_csr_log_entry;
+  logic [$clog2(ERRLOG_DEPTH+1)-1:0] guard_csr_log_count;
+  logic guard_csr_log_overflow;
+  logic csr_guard_log_pop;
+  logic csr_guard_log_clear_overflow;
+  logic guard_csr_fatal_accounting;
+  tm_events_t guard_events;
+
+  ro_guard u_guard (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .cfg                         (cfg),
+      .fbuf_free_count             (fbuf_free_count),
+      .fbuf_guard_read_count       (fbuf_guard_read_count),
+      .ing_guard_open_count        (ing_guard_open_count),
+      .ing_guard_pkt_in_valid_s1   (ing_guard_pkt_in_valid_s1),
+      .ing_guard_pkt_in_s1         (ing_guard_pkt_in_s1),
+      .fbuf_pkt_end_valid_s3       (fbuf_pkt_end_valid_s3),
+      .fbuf_pkt_end_s3             (fbuf_pkt_end_s3),
+      .ing_guard_err_valid         (report_valid[0]),
+      .ing_guard_err               (report[0]),
+      .fbuf_guard_err_valid        (report_valid[1]),
+      .fbuf_guard_err              (report[1]),
+      .sched_guard_err_valid       (report_valid[2]),
+      .sched_guard_err             (report[2]),
+      .egr_guard_err_valid         (report_valid[3]),
+      .egr_guard_err               (report[3]),
+      .guard_csr_log_valid         (guard_csr_log_valid),
+      .guard_csr_log_entry         (guard_csr_log_entry),
+      .guard_csr_log_count         (guard_csr_log_count),
+      .guard_csr_log_overflow      (guard_csr_log_overflow),
+      .csr_guard_log_pop           (csr_guard_log_pop),
+      .csr_guard_log_clear_overflow(csr_guard_log_clear_overflow),
+      .guard_csr_fatal_accounting  (guard_csr_fatal_accounting),
+      .guard_events                (guard_events)
+  );
+
+  bit   buffer_enable;
+  bit   buffer_leak;
+  logic write_valid;
+  logic write_tail;
+  logic read_valid;
+  int   stored_lengths[$];
+  int   read_length;
+
+  always @(negedge clk) begin
+    write_valid <= 1'b0;
+    write_tail  <= 1'b0;
+    read_valid  <= 1'b0;
+    if (rst_n && buffer_enable) begin
+      if (fbuf_free_count > 1 && $urandom_range(1)) begin
+        write_valid <= 1'b1;
+        write_tail  <= ing_guard_open_count == count_t'(MAX_PKT_LEN - 1) || $urandom_range(3) == 0;
+      end
+      if (stored_lengths.size() != 0 && $urandom_range(1)) begin
+        read_valid <= 1'b1;
+      end
+    end
+  end
+
+  assign ing_guard_pkt_in_valid_s1 = write_valid && write_tail;
+  assign ing_guard_pkt_in_s1 = '{flow : '0, len: len_t'(ing_guard_open_count + 1)};
+  assign fbuf_pkt_end_valid_s3 = read_valid
+      && (int'(fbuf_guard_read_count) + 1 == stored_lengths[0]);
+  assign fbuf_pkt_end_s3 = '{flow : '0, len: len_t'(fbuf_guard_read_count + 1), stomp: 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fbuf_free_count <= count_t'(BUF_FLITS);
+      ing_guard_open_count <= '0;
+      fbuf_guard_read_count <= '0;
+      stored_lengths.delete();
+    end else begin
+      fbuf_free_count <= fbuf_free_count - count_t'(write_valid) + count_t'(read_valid)
+          + count_t'(buffer_leak);
+      if (write_valid) begin
+        ing_guard_open_count <= write_tail ? '0 : ing_guard_open_count + 1;
+        if (write_tail) stored_lengths.push_back(int'(ing_guard_open_count) + 1);
+      end
+      if (read_valid) begin
+        if (fbuf_pkt_end_valid_s3) begin
+          fbuf_guard_read_count <= '0;
+          read_length = stored_lengths.pop_front();
+        end else begin
+          fbuf_guard_read_count <= fbuf_guard_read_count + 1;
+        end
+      end
+    end
+  end
+
+  function automatic err_report_t make_report(input err_type_e err_type, input int tag);
+    err_report_t value;
+    value.err_type = err_type;
+    value.flow = flow_t'(tag);
+    value.info = 16'(tag);
+    return value;
+  endfunction
+
+  // pop the oldest entry and compare, called on a falling edge
+  task automatic pop_expect(input err_report_t expected);
+    if (!guard_csr_log_valid) begin
+      $error("error log empty, expected %s", expected.err_type.name());
+      errors++;
+      return;
+    end
+    if (guard_csr_log_entry !== expected) begin
+      $error("error log entry %h, expected %h", guard_csr_log_entry, expected);
+      errors++;
+    end
+    csr_guard_log_pop = 1'b1;
+    @(negedge clk);
+    csr_guard_log_pop = 1'b0;
+  endtask
+
+  task automatic guard_test();
+    err_report_t expected[$];
+    int tag;
+
+    // consistent traffic raises nothing
+    buffer_enable = 1'b1;
+    repeat (400) @(negedge clk);
+    buffer_enable = 1'b0;
+    repeat (MAX_PKT_LEN * 2 + 4) @(negedge clk);
+    if (guard_csr_fatal_accounting || guard_csr_log_valid) begin
+      $error("accounting fault raised on consistent counts");
+      errors++;
+    end
+
+    // four reports in one cycle are logged in unit order
+    report_valid <= 4'b1111;
+    for (int unit = 0; unit < 4; unit++) begin
+      report[unit] <= make_report(ERR_PARITY, unit + 1);
+      expected.push_back(make_report(ERR_PARITY, unit + 1));
+    end
+    @(negedge clk);
+    report_valid <= '0;
+    if (int'(guard_csr_log_count) != 4) begin
+      $error("log count %0d after four reports", guard_csr_log_count);
+      errors++;
+    end
+    while (expected.size() != 0) pop_expect(expected.pop_front());
+
+    // fill past the depth, the first ERRLOG_DEPTH stay
+    tag = 0;
+    for (int cycle = 0; cycle < ERRLOG_DEPTH / 4 + 2; cycle++) begin
+      for (int unit = 0; unit < 4; unit++) begin
+        tag++;
+        report[unit] <= make_report(ERR_STALL, tag);
+        if (tag <= ERRLOG_DEPTH) expected.push_back(make_report(ERR_STALL, tag));
+      end
+      report_valid <= 4'b1111;
+      @(negedge clk);
+    end
+    report_valid <= '0;
+    @(negedge clk);
+    if (int'(guard_csr_log_count) != ERRLOG_DEPTH || !guard_csr_log_overflow) begin
+      $error("full log count %0d overflow %0b", guard_csr_log_count, guard_csr_log_overflow);
+      errors++;
+    end
+
+    // pop and report in one cycle on a full log both take effect
+    report_valid <= 4'b0001;
+    report[0] <= make_report(ERR_NAK, 99);
+    expected.push_back(make_report(ERR_NAK, 99));
+    pop_expect(expected.pop_front());
+    report_valid <= '0;
+    if (int'(guard_csr_log_count) != ERRLOG_DEPTH) begin
+      $error("pop with a report changed the count to %0d", guard_csr_log_count);
+      errors++;
+    end
+
+    // the flag stays until it is cleared
+    csr_guard_log_clear_overflow <= 1'b1;
+    @(negedge clk);
+    csr_guard_log_clear_overflow <= 1'b0;
+    if (guard_csr_log_overflow) begin
+      $error("overflow flag not cleared");
+      errors++;
+    end
+    while (expected.size() != 0) pop_expect(expected.pop_front());
+    @(negedge clk);
+    if (guard_csr_log_valid || guard_csr_log_entry !== '0) begin
+      $error("log not empty after the pops");
+      errors++;
+    end
+
+    // a lost free entry is fatal and logged once
+    buffer_leak <= 1'b1;
+    @(negedge clk);
+    buffer_leak <= 1'b0;
+    repeat (5) @(negedge clk);
+    if (!guard_csr_fatal_accounting || int'(guard_csr_log_count) != 1) begin
+      $error("accounting fault: fatal %0b, %0d log entries", guard_csr_fatal_accounting,
+             guard_csr_log_count);
+      errors++;
+    end
+    if (guard_csr_log_entry.err_type != ERR_ACCOUNTING
+        || int'(guard_csr_log_entry.info) != BUF_FLITS + 1) begin
+      $error("accounting entry %h", guard_csr_log_entry);
+      errors++;
+    end
+    if (guard_events !== '0) begin
+      $error("guard events driven");
+      errors++;
+    end
+  endtask
+
   initial begin
+    string test_name;
     seq_t oldest;
     seq_t future_seq;
-    int   window;
+    int window;
 
     cfg = '0;
     rst_n = 1'b0;
@@ -374,9 +593,16 @@ module tb_egress;
     return_percent = 100;
     ack_valid = 1'b0;
     ack = '0;
+    buffer_enable = 1'b0;
+    buffer_leak = 1'b0;
+    report_valid = '0;
+    report = '0;
+    csr_guard_log_pop = 1'b0;
+    csr_guard_log_clear_overflow = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "egress";
     short_message = '0;
-    long_message = '0;
-    ack_message = '0;
+    long_message  = '0;
+    ack_message   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -489,12 +715,14 @@ module tb_egress;
       errors++;
     end
 
+    guard_test();
+
     $display("flits %0d, packets %0d, stomps %0d, damaged acks %0d", received_count,
              pkt_sent_count, stomp_sent_count, damaged_count);
     if (errors == 0) begin
-      $display("PASS");
+      $display("TEST %s PASSED", test_name);
     end else begin
-      $error("FAIL with %0d errors", errors);
+      $error("TEST %s FAILED with %0d errors", test_name, errors);
     end
     $finish;
   end
