@@ -1,0 +1,167 @@
+module ro_csr_checker
+  import ro_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic     [       15:0] paddr,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic     [       31:0] pwdata,
+    input logic     [       31:0] prdata,
+    input logic                   pready,
+    input logic                   pslverr,
+    input logic                   irq,
+    input logic     [NUM_IRQ-1:0] irq_status_q,
+    input logic     [NUM_IRQ-1:0] irq_enable_q,
+    input logic                   csr_sched_quantum_write_valid,
+    input quantum_t               csr_sched_quantum_write_value,
+    input logic                   csr_guard_log_pop,
+    input logic                   csr_guard_log_clear_overflow
+);
+
+  // bus protocol seen from the requester
+  property p_setup_then_access;
+    @(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable;
+  endproperty
+
+  property p_access_stable;
+    @(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+        paddr
+    ) && $stable(
+        pwrite
+    ) && $stable(
+        pwdata
+    );
+  endproperty
+
+  property p_enable_needs_select;
+    @(posedge clk) disable iff (!rst_n) penable |-> psel;
+  endproperty
+
+  property p_access_ends;
+    @(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable;
+  endproperty
+
+  a_setup_then_access :
+  assert property (p_setup_then_access)
+  else $error("access phase does not follow setup");
+
+  a_access_stable :
+  assert property (p_access_stable)
+  else $error("address, direction or write data changed in the access phase");
+
+  a_enable_needs_select :
+  assert property (p_enable_needs_select)
+  else $error("penable without psel");
+
+  a_access_ends :
+  assert property (p_access_ends)
+  else $error("penable held after the transfer completed");
+
+  // completer timing, exactly one wait state
+  property p_first_access_waits;
+    @(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready;
+  endproperty
+
+  property p_ready_after_wait;
+    @(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready;
+  endproperty
+
+  property p_ready_in_access;
+    @(posedge clk) disable iff (!rst_n) pready |-> psel && penable;
+  endproperty
+
+  property p_error_with_ready;
+    @(posedge clk) disable iff (!rst_n) pslverr |-> pready;
+  endproperty
+
+  property p_data_zero_on_error;
+    @(posedge clk) disable iff (!rst_n) pready && pslverr && !pwrite |-> prdata == '0;
+  endproperty
+
+  a_first_access_waits :
+  assert property (p_first_access_waits)
+  else $error("pready in the first access cycle");
+
+  a_ready_after_wait :
+  assert property (p_ready_after_wait)
+  else $error("pready missing after one wait state");
+
+  a_ready_in_access :
+  assert property (p_ready_in_access)
+  else $error("pready outside an access phase");
+
+  a_error_with_ready :
+  assert property (p_error_with_ready)
+  else $error("pslverr without pready");
+
+  a_data_zero_on_error :
+  assert property (p_data_zero_on_error)
+  else $error("failed read returned data");
+
+  // pready must stay low through reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_no_ready_in_reset :
+      assert (!pready && !pslverr)
+      else $error("pready or pslverr during reset");
+    end
+  end
+
+  // interrupt and side requests
+  property p_irq_matches;
+    @(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q);
+  endproperty
+
+  property p_quantum_in_range;
+    @(posedge clk) disable iff (!rst_n)
+      csr_sched_quantum_write_valid |-> 32'(csr_sched_quantum_write_value) >= 32'(QUANTUM_MIN);
+  endproperty
+
+  property p_pop_single;
+    @(posedge clk) disable iff (!rst_n) csr_guard_log_pop |=> !csr_guard_log_pop;
+  endproperty
+
+  property p_clear_single;
+    @(posedge clk) disable iff (!rst_n)
+      csr_guard_log_clear_overflow |=> !csr_guard_log_clear_overflow;
+  endproperty
+
+  a_irq_matches :
+  assert property (p_irq_matches)
+  else $error("irq does not match status and enable");
+
+  a_quantum_in_range :
+  assert property (p_quantum_in_range)
+  else $error("quantum write outside the allowed range");
+
+  a_pop_single :
+  assert property (p_pop_single)
+  else $error("error log popped twice by one transfer");
+
+  a_clear_single :
+  assert property (p_clear_single)
+  else $error("overflow clear held for two cycles");
+
+endmodule
+
+bind ro_csr ro_csr_checker u_ro_csr_checker (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .paddr                        (paddr),
+    .psel                         (psel),
+    .penable                      (penable),
+    .pwrite                       (pwrite),
+    .pwdata                       (pwdata),
+    .prdata                       (prdata),
+    .pready                       (pready),
+    .pslverr                      (pslverr),
+    .irq                          (irq),
+    .irq_status_q                 (irq_status_q),
+    .irq_enable_q                 (irq_enable_q),
+    .csr_sched_quantum_write_valid(csr_sched_quantum_write_valid),
+    .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
+    .csr_guard_log_pop            (csr_guard_log_pop),
+    .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow)
+);

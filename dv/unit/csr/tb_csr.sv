@@ -1,0 +1,693 @@
+module tb_csr;
+  import ro_pkg::*;
+
+  localparam int LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
+  localparam int NUM_RANDOM = 2000;
+
+  localparam logic [15:0] ID = 16'h0000;
+  localparam logic [15:0] CTRL = 16'h0004;
+  localparam logic [15:0] STATUS = 16'h0008;
+  localparam logic [15:0] IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] FLOW_CAP = 16'h0020;
+  localparam logic [15:0] MAX_LEN = 16'h0024;
+  localparam logic [15:0] STALL_LIMIT = 16'h0028;
+  localparam logic [15:0] REPLAY_TIMEOUT = 16'h002C;
+  localparam logic [15:0] SCRUB_INTERVAL = 16'h0030;
+  localparam logic [15:0] NAK_LIMIT = 16'h0034;
+  localparam logic [15:0] ERRLOG_ENTRY = 16'h0040;
+  localparam logic [15:0] ERRLOG_POP = 16'h0044;
+  localparam logic [15:0] ERRLOG_CTRL = 16'h0048;
+  localparam logic [31:0] ID_VALUE = 32'h524F_0100;
+
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */
+  // the design resets asynchronously while the checker samples reset on the clock
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  csr_cfg_t cfg;
+  tm_events_t events;
+
+  logic csr_sched_quantum_write_valid;
+  flow_t csr_sched_quantum_write_flow;
+  quantum_t csr_sched_quantum_write_value;
+  flow_t csr_sched_quantum_read_flow;
+  quantum_t sched_csr_quantum_read_value;
+
+  logic guard_csr_log_valid;
+  err_report_t guard_csr_log_entry;
+  logic [LOG_COUNT_W-1:0] guard_csr_log_count;
+  logic guard_csr_log_overflow;
+  logic csr_guard_log_pop;
+  logic csr_guard_log_clear_overflow;
+  logic guard_csr_fatal_accounting;
+
+  int errors;
+  int expected_count[NUM_COUNTERS];
+  quantum_t expected_quantum[NUM_FLOWS];
+
+  ro_csr u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .paddr                        (paddr),
+      .psel                         (psel),
+      .penable                      (penable),
+      .pwrite                       (pwrite),
+      .pwdata                       (pwdata),
+      .pstrb                        (4'hF),
+      .pprot                        (3'b000),
+      .prdata                       (prdata),
+      .pready                       (pready),
+      .pslverr                      (pslverr),
+      .irq                          (irq),
+      .cfg                          (cfg),
+      .events                       (events),
+      .csr_sched_quantum_write_valid(csr_sched_quantum_write_valid),
+      .csr_sched_quantum_write_flow (csr_sched_quantum_write_flow),
+      .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
+      .csr_sched_quantum_read_flow  (csr_sched_quantum_read_flow),
+      .sched_csr_quantum_read_value (sched_csr_quantum_read_value),
+      .guard_csr_log_valid          (guard_csr_log_valid),
+      .guard_csr_log_entry          (guard_csr_log_entry),
+      .guard_csr_log_count          (guard_csr_log_count),
+      .guard_csr_log_overflow       (guard_csr_log_overflow),
+      .csr_guard_log_pop            (csr_guard_log_pop),
+      .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
+      .guard_csr_fatal_accounting   (guard_csr_fatal_accounting)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // quantum table stub
+  quantum_t quantum_table[NUM_FLOWS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FLOWS; f++) quantum_table[f] <= quantum_t'(QUANTUM_RESET);
+    end else if (csr_sched_quantum_write_valid) begin
+      quantum_table[csr_sched_quantum_write_flow] <= csr_sched_quantum_write_value;
+    end
+  end
+
+  assign sched_csr_quantum_read_value = quantum_table[csr_sched_quantum_read_flow];
+
+  // error log stub
+  err_report_t log_mem[ERRLOG_DEPTH];
+  int log_read;
+  int log_size;
+  int log_pops;
+  logic log_underflow;
+  logic log_push;
+  err_report_t log_push_entry;
+  logic log_set_overflow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_read <= 0;
+      log_size <= 0;
+      log_pops <= 0;
+      log_underflow <= 1'b0;
+      guard_csr_log_overflow <= 1'b0;
+    end else begin
+      if (log_push) log_mem[(log_read+log_size)%ERRLOG_DEPTH] <= log_push_entry;
+      if (csr_guard_log_pop) begin
+        if (log_size == 0) begin
+          $error("pop of an empty error log");
+          log_underflow <= 1'b1;
+        end
+        log_read <= (log_read + 1) % ERRLOG_DEPTH;
+        log_pops <= log_pops + 1;
+      end
+      log_size <= log_size + int'(log_push) - int'(csr_guard_log_pop);
+      if (log_set_overflow) guard_csr_log_overflow <= 1'b1;
+      else if (csr_guard_log_clear_overflow) guard_csr_log_overflow <= 1'b0;
+    end
+  end
+
+  assign guard_csr_log_valid = log_size != 0;
+  assign guard_csr_log_entry = log_size != 0 ? log_mem[log_read] : '0;
+  assign guard_csr_log_count = LOG_COUNT_W'(log_size);
+
+  // bus driver, inputs change on the falling edge
+  task automatic apb_transfer(input logic [15:0] addr, input logic write, input logic [31:0] data,
+                              input tm_events_t wait_events, output logic [31:0] read_data,
+                              output logic error);
+    int waits;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = addr;
+    pwrite = write;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    events  = wait_events;
+    waits   = 0;
+    while (!pready && waits < 4) begin
+      waits++;
+      @(negedge clk);
+      events = '0;
+    end
+    if (waits != 1) begin
+      $error("access at %h took %0d wait states", addr, waits);
+      errors++;
+    end
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic check(input string what, input logic [31:0] actual, input logic [31:0] expected);
+    if (actual !== expected) begin
+      $error("%s: read %h, expected %h", what, actual, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic read_check(input logic [15:0] addr, input logic [31:0] expected,
+                            input logic expected_error = 1'b0);
+    logic [31:0] data;
+    logic error;
+    apb_transfer(addr, 1'b0, '0, '0, data, error);
+    check($sformatf("read %h", addr), data, expected);
+    check($sformatf("read %h error", addr), 32'(error), 32'(expected_error));
+  endtask
+
+  task automatic write_check(input logic [15:0] addr, input logic [31:0] data,
+                             input logic expected_error = 1'b0, input tm_events_t wait_events = '0);
+    logic [31:0] unused;
+    logic error;
+    apb_transfer(addr, 1'b1, data, wait_events, unused, error);
+    check($sformatf("write %h error", addr), 32'(error), 32'(expected_error));
+  endtask
+
+  // events of one cycle, counted in the model
+  task automatic pulse(input tm_events_t pulse_events);
+    logic [NUM_COUNTERS-1:0] bits;
+    bits = pulse_events;
+    @(negedge clk);
+    events = pulse_events;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (bits[NUM_COUNTERS-1-i]) expected_count[i]++;
+    end
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  function automatic logic [15:0] counter_addr(input int index);
+    return 16'(16'h0100 + 4 * index);
+  endfunction
+
+  function automatic logic [15:0] quantum_addr(input int flow);
+    return 16'(16'h1000 + 4 * flow);
+  endfunction
+
+  function automatic tm_events_t single_event(input int index);
+    logic [NUM_COUNTERS-1:0] bits;
+    bits = '0;
+    bits[NUM_COUNTERS-1-index] = 1'b1;
+    return tm_events_t'(bits);
+  endfunction
+
+  task automatic check_counters();
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      read_check(counter_addr(i), 32'(expected_count[i]));
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    if (pready !== 1'b0) begin
+      $error("pready high in reset");
+      errors++;
+    end
+    rst_n = 1'b1;
+    for (int i = 0; i < NUM_COUNTERS; i++) expected_count[i] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) expected_quantum[f] = quantum_t'(QUANTUM_RESET);
+  endtask
+
+  task automatic check_reset_values();
+    check("cfg flow_cap", 32'(cfg.flow_cap), BUF_FLITS);
+    check("cfg max_pkt_len", 32'(cfg.max_pkt_len), MAX_PKT_LEN);
+    check("cfg stall_limit", 32'(cfg.stall_limit), STALL_LIMIT_RESET);
+    check("cfg replay_timeout", 32'(cfg.replay_timeout), REPLAY_TIMEOUT_RESET);
+    check("cfg scrub_interval", 32'(cfg.scrub_interval), SCRUB_INTERVAL_RESET);
+    check("cfg nak_limit", 32'(cfg.nak_limit), NAK_LIMIT_RESET);
+    check("cfg quarantine_hold", 32'(cfg.quarantine_hold), 0);
+    check("irq", 32'(irq), 0);
+    read_check(ID, ID_VALUE);
+    read_check(CTRL, 0);
+    read_check(STATUS, 0);
+    read_check(IRQ_STATUS, 0);
+    read_check(IRQ_ENABLE, 0);
+    read_check(FLOW_CAP, BUF_FLITS);
+    read_check(MAX_LEN, MAX_PKT_LEN);
+    read_check(STALL_LIMIT, STALL_LIMIT_RESET);
+    read_check(REPLAY_TIMEOUT, REPLAY_TIMEOUT_RESET);
+    read_check(SCRUB_INTERVAL, SCRUB_INTERVAL_RESET);
+    read_check(NAK_LIMIT, NAK_LIMIT_RESET);
+    read_check(ERRLOG_ENTRY, 0);
+    read_check(ERRLOG_POP, 0);
+    read_check(ERRLOG_CTRL, 0);
+    check_counters();
+    read_check(quantum_addr(0), QUANTUM_RESET);
+    read_check(quantum_addr(NUM_FLOWS - 1), QUANTUM_RESET);
+  endtask
+
+  task automatic test_read_write();
+    write_check(CTRL, 32'hFFFF_FFFF);
+    read_check(CTRL, 1);
+    check("cfg quarantine_hold", 32'(cfg.quarantine_hold), 1);
+    write_check(CTRL, 0);
+    read_check(CTRL, 0);
+
+    write_check(FLOW_CAP, 0);
+    read_check(FLOW_CAP, 0);
+    write_check(FLOW_CAP, BUF_FLITS / 3);
+    read_check(FLOW_CAP, BUF_FLITS / 3);
+    check("cfg flow_cap", 32'(cfg.flow_cap), BUF_FLITS / 3);
+    write_check(FLOW_CAP, BUF_FLITS);
+    read_check(FLOW_CAP, BUF_FLITS);
+
+    write_check(MAX_LEN, 1);
+    read_check(MAX_LEN, 1);
+    check("cfg max_pkt_len", 32'(cfg.max_pkt_len), 1);
+    write_check(MAX_LEN, MAX_PKT_LEN);
+    read_check(MAX_LEN, MAX_PKT_LEN);
+
+    write_check(STALL_LIMIT, 32'hFFFF);
+    read_check(STALL_LIMIT, 32'hFFFF);
+    check("cfg stall_limit", 32'(cfg.stall_limit), 32'hFFFF);
+    write_check(REPLAY_TIMEOUT, 32'h1234);
+    read_check(REPLAY_TIMEOUT, 32'h1234);
+    check("cfg replay_timeout", 32'(cfg.replay_timeout), 32'h1234);
+    write_check(SCRUB_INTERVAL, 0);
+    read_check(SCRUB_INTERVAL, 0);
+    check("cfg scrub_interval", 32'(cfg.scrub_interval), 0);
+    write_check(NAK_LIMIT, 32'hA5);
+    read_check(NAK_LIMIT, 32'hA5);
+    check("cfg nak_limit", 32'(cfg.nak_limit), 32'hA5);
+
+    write_check(IRQ_ENABLE, 32'hFFFF_FFFF);
+    read_check(IRQ_ENABLE, (1 << NUM_IRQ) - 1);
+    write_check(IRQ_ENABLE, 0);
+
+    // read-only registers ignore writes
+    write_check(ID, 32'h0);
+    read_check(ID, ID_VALUE);
+    write_check(STATUS, 32'hFFFF_FFFF);
+    read_check(STATUS, 0);
+    write_check(ERRLOG_ENTRY, 32'hFFFF_FFFF);
+    read_check(ERRLOG_ENTRY, 0);
+  endtask
+
+  task automatic test_range_errors();
+    write_check(FLOW_CAP, BUF_FLITS - 3);
+    write_check(FLOW_CAP, BUF_FLITS + 1, 1'b1);
+    write_check(FLOW_CAP, 32'h8000_0000, 1'b1);
+    read_check(FLOW_CAP, BUF_FLITS - 3);
+
+    write_check(MAX_LEN, 3);
+    write_check(MAX_LEN, 0, 1'b1);
+    write_check(MAX_LEN, MAX_PKT_LEN + 1, 1'b1);
+    write_check(MAX_LEN, 32'h0001_0002, 1'b1);
+    read_check(MAX_LEN, 3);
+
+    write_check(STALL_LIMIT, 32'h0001_0000, 1'b1);
+    write_check(REPLAY_TIMEOUT, 32'h8000_0001, 1'b1);
+    write_check(SCRUB_INTERVAL, 32'h0002_0040, 1'b1);
+    write_check(NAK_LIMIT, 32'h0000_0100, 1'b1);
+    read_check(STALL_LIMIT, 32'hFFFF);
+    read_check(REPLAY_TIMEOUT, 32'h1234);
+    read_check(SCRUB_INTERVAL, 0);
+    read_check(NAK_LIMIT, 32'hA5);
+
+    // unmapped addresses
+    read_check(16'h000C, 0, 1'b1);
+    read_check(16'h0006, 0, 1'b1);
+    read_check(16'h0101, 0, 1'b1);
+    read_check(16'h004C, 0, 1'b1);
+    read_check(counter_addr(NUM_COUNTERS), 0, 1'b1);
+    read_check(16'h01FC, 0, 1'b1);
+    read_check(quantum_addr(NUM_FLOWS), 0, 1'b1);
+    read_check(16'h2000, 0, 1'b1);
+    read_check(16'hFFFC, 0, 1'b1);
+    write_check(16'h000C, 32'hFFFF_FFFF, 1'b1);
+    write_check(16'h0022, 32'h1, 1'b1);
+    write_check(16'h2000, 32'h1, 1'b1);
+    write_check(16'h1002, QUANTUM_MIN, 1'b1);
+    read_check(FLOW_CAP, BUF_FLITS - 3);
+    read_check(quantum_addr(0), QUANTUM_RESET);
+  endtask
+
+  task automatic test_counters();
+    tm_events_t both;
+    tm_events_t flit_in_only;
+    tm_events_t replay_timeout_only;
+
+    flit_in_only = '0;
+    flit_in_only.flit_in = 1'b1;
+    replay_timeout_only = '0;
+    replay_timeout_only.replay_timeout = 1'b1;
+
+    // the first and last field
+    pulse(flit_in_only);
+    pulse(flit_in_only);
+    pulse(replay_timeout_only);
+    read_check(counter_addr(0), 2);
+    read_check(counter_addr(NUM_COUNTERS - 1), 1);
+
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      for (int n = 0; n <= i % 4; n++) pulse(single_event(i));
+    end
+    pulse('1);
+    check_counters();
+
+    // clear by write, whatever the data
+    write_check(counter_addr(3), 32'hDEAD_BEEF);
+    expected_count[3] = 0;
+    check_counters();
+
+    // an event in the wait state of the clearing write is lost, others still count
+    both = single_event(5) | single_event(6);
+    write_check(counter_addr(5), 0, 1'b0, both);
+    expected_count[5] = 0;
+    expected_count[6]++;
+    read_check(counter_addr(5), 0);
+    read_check(counter_addr(6), 32'(expected_count[6]));
+
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      write_check(counter_addr(i), 0);
+      expected_count[i] = 0;
+    end
+    check_counters();
+  endtask
+
+  task automatic test_irq();
+    tm_events_t e;
+    logic [NUM_IRQ-1:0] expected_status;
+
+    write_check(IRQ_STATUS, 32'hFFFF_FFFF);
+    read_check(IRQ_STATUS, 0);
+
+    // one source at a time
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      e = single_event(i);
+      expected_status = '0;
+      if (e.ecc_corrected) expected_status[IRQ_ECC_CORRECTED] = 1'b1;
+      if (e.ecc_uncorrectable) expected_status[IRQ_ECC_UNCORRECTABLE] = 1'b1;
+      if (e.parity_error || e.overlength || e.missing_tail || e.discard_headless ||
+          e.discard_xoff || e.discard_nospace) begin
+        expected_status[IRQ_INGRESS] = 1'b1;
+      end
+      if (e.stall_timeout) expected_status[IRQ_STALL] = 1'b1;
+      if (e.nak || e.ack_damaged || e.replay_timeout) expected_status[IRQ_LINK] = 1'b1;
+      if (e.flowtab_parity) expected_status[IRQ_FLOWTAB] = 1'b1;
+      pulse(e);
+      read_check(IRQ_STATUS, 32'(expected_status));
+      check("irq masked", 32'(irq), 0);
+      write_check(IRQ_STATUS, 32'hFFFF_FFFF);
+      read_check(IRQ_STATUS, 0);
+    end
+
+    // clear only the ones written
+    e = '0;
+    e.ecc_corrected = 1'b1;
+    e.stall_timeout = 1'b1;
+    e.flowtab_parity = 1'b1;
+    pulse(e);
+    read_check(IRQ_STATUS, 32'h49);
+    write_check(IRQ_STATUS, 32'h08);
+    read_check(IRQ_STATUS, 32'h41);
+
+    // irq follows status and enable
+    write_check(IRQ_ENABLE, 32'h08);
+    check("irq disabled source", 32'(irq), 0);
+    write_check(IRQ_ENABLE, 32'h40);
+    check("irq enabled source", 32'(irq), 1);
+    write_check(IRQ_STATUS, 32'h40);
+    check("irq after clear", 32'(irq), 0);
+
+    // a source in the wait state of the clear keeps its bit
+    e = '0;
+    e.ecc_uncorrectable = 1'b1;
+    write_check(IRQ_ENABLE, 32'h02);
+    write_check(IRQ_STATUS, 32'hFF, 1'b0, e);
+    read_check(IRQ_STATUS, 32'h02);
+    check("irq on event during clear", 32'(irq), 1);
+    write_check(IRQ_STATUS, 32'h02);
+    check("irq cleared", 32'(irq), 0);
+
+    // fatal and overflow are edge triggered
+    write_check(IRQ_ENABLE, 32'hFF);
+    @(negedge clk);
+    guard_csr_fatal_accounting = 1'b1;
+    repeat (2) @(negedge clk);
+    check("irq on fatal", 32'(irq), 1);
+    read_check(IRQ_STATUS, 32'h20);
+    read_check(STATUS, 32'h1);
+    write_check(IRQ_STATUS, 32'h20);
+    read_check(IRQ_STATUS, 0);
+    check("irq with fatal held", 32'(irq), 0);
+
+    @(negedge clk);
+    log_set_overflow = 1'b1;
+    @(negedge clk);
+    log_set_overflow = 1'b0;
+    @(negedge clk);
+    read_check(IRQ_STATUS, 32'h80);
+    read_check(STATUS, 32'h0001_0001);
+    write_check(IRQ_STATUS, 32'h80);
+    read_check(IRQ_STATUS, 0);
+    write_check(ERRLOG_CTRL, 32'h0);
+    read_check(STATUS, 32'h0001_0001);
+    write_check(ERRLOG_CTRL, 32'h1);
+    read_check(STATUS, 32'h0000_0001);
+    read_check(IRQ_STATUS, 0);
+    write_check(IRQ_ENABLE, 0);
+  endtask
+
+  task automatic test_error_log();
+    err_report_t entry[3];
+    int pops_before;
+
+    entry[0] = '{err_type: ERR_PARITY, flow : flow_t'(NUM_FLOWS - 1), info: 16'h000F};
+    entry[1] = '{err_type: ERR_XOFF_DISCARD, flow : flow_t'(1), info: 16'hFFFF};
+    entry[2] = '{err_type: ERR_ECC_CORRECTED, flow : flow_t'(0), info: 16'h0123};
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      log_push = 1'b1;
+      log_push_entry = entry[i];
+    end
+    @(negedge clk);
+    log_push = 1'b0;
+
+    read_check(STATUS, 32'h0000_0301);
+    for (int i = 0; i < 3; i++) begin
+      read_check(ERRLOG_ENTRY, {entry[i].info, 3'b000, 9'(entry[i].flow), 4'(entry[i].err_type)});
+      write_check(ERRLOG_POP, 32'h0);
+      read_check(STATUS, 32'(((2 - i) << 8) | 1));
+    end
+    read_check(ERRLOG_ENTRY, 0);
+
+    pops_before = log_pops;
+    write_check(ERRLOG_POP, 32'h1);
+    check("pop of empty log", 32'(log_pops), 32'(pops_before));
+  endtask
+
+  task automatic test_quanta();
+    logic [31:0] value;
+
+    write_check(quantum_addr(0), QUANTUM_MIN - 1, 1'b1);
+    write_check(quantum_addr(0), QUANTUM_MAX + 1, 1'b1);
+    write_check(quantum_addr(0), 32'h8000_0000 | QUANTUM_MIN, 1'b1);
+    read_check(quantum_addr(0), QUANTUM_RESET);
+    write_check(quantum_addr(0), QUANTUM_MIN);
+    read_check(quantum_addr(0), QUANTUM_MIN);
+    write_check(quantum_addr(0), QUANTUM_MAX);
+    read_check(quantum_addr(0), QUANTUM_MAX);
+    expected_quantum[0] = quantum_t'(QUANTUM_MAX);
+
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      value = 32'(QUANTUM_MIN + (f * 37) % (QUANTUM_MAX - QUANTUM_MIN + 1));
+      write_check(quantum_addr(f), value);
+      expected_quantum[f] = quantum_t'(value);
+    end
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      read_check(quantum_addr(f), 32'(expected_quantum[f]));
+      check("quantum table", 32'(quantum_table[f]), 32'(expected_quantum[f]));
+    end
+  endtask
+
+  // random accesses to configuration registers and quanta against a plain model
+  task automatic test_random();
+    logic [15:0] limit_addr[4];
+    logic [31:0] limit_value[4];
+    logic [31:0] limit_mask[4];
+    logic [31:0] flow_cap_value;
+    logic [31:0] max_len_value;
+    logic [31:0] data;
+    logic [31:0] read_data;
+    logic error;
+    logic write;
+    int kind;
+    logic [1:0] slot;
+    int flow;
+
+    limit_addr = '{STALL_LIMIT, REPLAY_TIMEOUT, SCRUB_INTERVAL, NAK_LIMIT};
+    limit_mask = '{32'hFFFF, 32'hFFFF, 32'hFFFF, 32'hFF};
+    for (int i = 0; i < 4; i++) begin
+      apb_transfer(limit_addr[i], 1'b0, '0, '0, limit_value[i], error);
+    end
+    apb_transfer(FLOW_CAP, 1'b0, '0, '0, flow_cap_value, error);
+    apb_transfer(MAX_LEN, 1'b0, '0, '0, max_len_value, error);
+
+    for (int n = 0; n < NUM_RANDOM; n++) begin
+      kind  = $urandom_range(0, 4);
+      write = 1'(($urandom_range(0, 1)));
+      data  = ($urandom_range(0, 3) == 0) ? $urandom() : $urandom_range(0, 2 * BUF_FLITS);
+      case (kind)
+        0: begin
+          slot = 2'($urandom_range(0, 3));
+          apb_transfer(limit_addr[slot], write, data, '0, read_data, error);
+          if (write) begin
+            check("random limit error", 32'(error), 32'((data & ~limit_mask[slot]) != 0));
+            if ((data & ~limit_mask[slot]) == 0) limit_value[slot] = data;
+          end else begin
+            check("random limit", read_data, limit_value[slot]);
+          end
+        end
+        1: begin
+          apb_transfer(FLOW_CAP, write, data, '0, read_data, error);
+          if (write) begin
+            check("random flow cap error", 32'(error), 32'(data > BUF_FLITS));
+            if (data <= BUF_FLITS) flow_cap_value = data;
+          end else begin
+            check("random flow cap", read_data, flow_cap_value);
+          end
+        end
+        2: begin
+          data = data % (2 * MAX_PKT_LEN);
+          apb_transfer(MAX_LEN, write, data, '0, read_data, error);
+          if (write) begin
+            check("random length error", 32'(error), 32'(data == 0 || data > MAX_PKT_LEN));
+            if (data != 0 && data <= MAX_PKT_LEN) max_len_value = data;
+          end else begin
+            check("random length", read_data, max_len_value);
+          end
+        end
+        3: begin
+          flow = $urandom_range(0, NUM_FLOWS - 1);
+          if (data > 32'(QUANTUM_MAX + 2)) data = data % (QUANTUM_MAX + 2);
+          apb_transfer(quantum_addr(flow), write, data, '0, read_data, error);
+          if (write) begin
+            check("random quantum error", 32'(error),
+                  32'(data < QUANTUM_MIN || data > QUANTUM_MAX));
+            if (data >= QUANTUM_MIN && data <= QUANTUM_MAX) begin
+              expected_quantum[flow] = quantum_t'(data);
+            end
+          end else begin
+            check("random quantum", read_data, 32'(expected_quantum[flow]));
+          end
+        end
+        default: begin
+          read_check(16'(16'h0200 + 4 * $urandom_range(0, 32'h037F)), 0, 1'b1);
+        end
+      endcase
+    end
+    check("cfg flow_cap", 32'(cfg.flow_cap), flow_cap_value);
+    check("cfg max_pkt_len", 32'(cfg.max_pkt_len), max_len_value);
+    check("cfg stall_limit", 32'(cfg.stall_limit), limit_value[0]);
+    check("cfg nak_limit", 32'(cfg.nak_limit), limit_value[3]);
+  endtask
+
+  // reset in the wait state of a write, then an access in the first cycle out of reset
+  task automatic test_reset_in_access();
+    logic [31:0] data;
+    logic error;
+
+    write_check(FLOW_CAP, 5);
+    pulse(single_event(0));
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = FLOW_CAP;
+    pwrite = 1'b1;
+    pwdata = 9;
+    @(negedge clk);
+    penable = 1'b1;
+    #1 rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    if (pready !== 1'b0) begin
+      $error("pready high in reset");
+      errors++;
+    end
+    guard_csr_fatal_accounting = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int i = 0; i < NUM_COUNTERS; i++) expected_count[i] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) expected_quantum[f] = quantum_t'(QUANTUM_RESET);
+
+    // the driver starts its setup phase on the first edge after the release
+    apb_transfer(FLOW_CAP, 1'b0, '0, '0, data, error);
+    check("flow cap after reset", data, BUF_FLITS);
+    check("error after reset", 32'(error), 0);
+    check_reset_values();
+  endtask
+
+  initial begin
+    errors = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    events = '0;
+    log_push = 1'b0;
+    log_push_entry = '0;
+    log_set_overflow = 1'b0;
+    guard_csr_fatal_accounting = 1'b0;
+
+    apply_reset();
+    check_reset_values();
+    test_read_write();
+    test_range_errors();
+    test_counters();
+    test_irq();
+    test_error_log();
+    test_quanta();
+    test_random();
+    test_reset_in_access();
+
+    repeat (4) @(negedge clk);
+    if (log_underflow) errors++;
+    if (errors == 0) begin
+      $display("tb_csr: 1 passed, 0 failed");
+    end else begin
+      $error("tb_csr: %0d checks failed", errors);
+      $display("tb_csr: 0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
