@@ -415,7 +415,7 @@ module tb_egress;
   logic write_tail;
   logic read_valid;
   int   stored_lengths[$];
-  int   read_length;
+  int   head_length;
 
   always @(negedge clk) begin
     write_valid <= 1'b0;
@@ -434,8 +434,7 @@ module tb_egress;
 
   assign ing_guard_pkt_in_valid_s1 = write_valid && write_tail;
   assign ing_guard_pkt_in_s1 = '{flow : '0, len: len_t'(ing_guard_open_count + 1)};
-  assign fbuf_pkt_end_valid_s3 = read_valid
-      && (int'(fbuf_guard_read_count) + 1 == stored_lengths[0]);
+  assign fbuf_pkt_end_valid_s3 = read_valid && (int'(fbuf_guard_read_count) + 1 == head_length);
   assign fbuf_pkt_end_s3 = '{flow : '0, len: len_t'(fbuf_guard_read_count + 1), stomp: 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
@@ -444,6 +443,7 @@ module tb_egress;
       ing_guard_open_count <= '0;
       fbuf_guard_read_count <= '0;
       stored_lengths.delete();
+      head_length <= 0;
     end else begin
       fbuf_free_count <= fbuf_free_count - count_t'(write_valid) + count_t'(read_valid)
           + count_t'(buffer_leak);
@@ -454,11 +454,12 @@ module tb_egress;
       if (read_valid) begin
         if (fbuf_pkt_end_valid_s3) begin
           fbuf_guard_read_count <= '0;
-          read_length = stored_lengths.pop_front();
+          void'(stored_lengths.pop_front());
         end else begin
           fbuf_guard_read_count <= fbuf_guard_read_count + 1;
         end
       end
+      head_length <= stored_lengths.size() != 0 ? stored_lengths[0] : 0;
     end
   end
 
