@@ -145,7 +145,7 @@ module tb_csr;
   // bus driver, inputs change on the falling edge
   task automatic apb_transfer(input logic [15:0] addr, input logic write, input logic [31:0] data,
                               input tm_events_t wait_events, output logic [31:0] read_data,
-                              output logic error);
+                              output logic error, input logic idle_after = 1'b1);
     int waits;
     @(negedge clk);
     psel = 1'b1;
@@ -168,10 +168,12 @@ module tb_csr;
     end
     read_data = prdata;
     error = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    if (idle_after) begin
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+    end
   endtask
 
   task automatic check(input string what, input logic [31:0] actual, input logic [31:0] expected);
@@ -619,6 +621,25 @@ module tb_csr;
     check("cfg nak_limit", 32'(cfg.nak_limit), limit_value[3]);
   endtask
 
+  // transfers without an idle cycle between them
+  task automatic test_back_to_back();
+    logic [31:0] data;
+    logic error;
+
+    apb_transfer(FLOW_CAP, 1'b1, 32'(BUF_FLITS / 2), '0, data, error, 1'b0);
+    apb_transfer(FLOW_CAP, 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back flow cap", data, BUF_FLITS / 2);
+    apb_transfer(quantum_addr(1), 1'b1, 32'(QUANTUM_MIN + 1), '0, data, error, 1'b0);
+    apb_transfer(quantum_addr(1), 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back quantum", data, QUANTUM_MIN + 1);
+    apb_transfer(16'h000C, 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back unmapped error", 32'(error), 1);
+    apb_transfer(ID, 1'b0, '0, '0, data, error);
+    check("back-to-back id", data, ID_VALUE);
+    check("back-to-back id error", 32'(error), 0);
+    expected_quantum[1] = quantum_t'(QUANTUM_MIN + 1);
+  endtask
+
   // reset in the wait state of a write, then an access in the first cycle out of reset
   task automatic test_reset_in_access();
     logic [31:0] data;
@@ -677,6 +698,7 @@ module tb_csr;
     test_error_log();
     test_quanta();
     test_random();
+    test_back_to_back();
     test_reset_in_access();
 
     repeat (4) @(negedge clk);
