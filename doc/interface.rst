@@ -347,7 +347,9 @@ Registers
 The registers are 32 bits wide on APB4 at byte addresses. Every access takes exactly one wait
 state: ``pready`` is high in the second cycle of the access phase. ``pstrb`` and ``pprot`` are
 ignored and every write is of the whole word. ``pslverr`` is given with ``pready`` for an unmapped
-address (read data 0, no effect) and for a value out of range (the register keeps its value).
+or unaligned address (read data 0, no effect) and for a value out of range (the register keeps its
+value). A write takes effect at the clock edge that completes the access, and a read returns the
+value before that edge.
 Writes to read-only registers are ignored without error.
 
 .. list-table::
@@ -372,7 +374,7 @@ Writes to read-only registers are ignored without error.
      - STATUS
      - RO
      - 0
-     - bit 0 FATAL_ACCOUNTING (sticky), bits 15:8 error log entries, bit 16 error log overflow
+     - bit 0 FATAL_ACCOUNTING (sticky), bits 12:8 error log entries, bit 16 error log overflow
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -383,7 +385,8 @@ Writes to read-only registers are ignored without error.
      - IRQ_ENABLE
      - RW
      - 0
-     - same bits, ``irq`` = OR of (IRQ_STATUS AND IRQ_ENABLE), one cycle later
+     - same bits; ``irq`` is a register equal in every cycle to the OR of (IRQ_STATUS AND
+       IRQ_ENABLE)
    * - 0x0020
      - FLOW_CAP
      - RW
