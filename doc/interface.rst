@@ -348,7 +348,7 @@ The registers are 32 bits wide on APB4 at byte addresses. Every access takes exa
 state: ``pready`` is high in the second cycle of the access phase. ``pstrb`` and ``pprot`` are
 ignored and every write is of the whole word. ``pslverr`` is given with ``pready`` for an unmapped
 or unaligned address (read data 0, no effect) and for a value out of range (the register keeps its
-value). A write takes effect at the clock edge that completes the access, and a read returns the
+value). A write takes effect no later than the clock edge that completes the access, and a read returns the
 value before that edge.
 Writes to read-only registers are ignored without error.
 
