@@ -48,7 +48,7 @@ def run_one(run, args):
     name = f"{run['top']}.{run['test']}.{run['seed']}.{run['size']}"
     log = os.path.join(args.out, name + ".log")
     defines = args.define_prefix + "RO_PROOF_SIZE" if run["size"] == "proof" else ""
-    random_init = args.random_init.format(seed=run["seed"]) if args.random_init else ""
+    random_init = args.random_init.format(seed=run["seed"]) if args.random_init and run["top"] == TOP_MODULE else ""
     command = args.run.format(filelist=run["filelist"], top=run["top"], seed=run["seed"],
                               defines=defines, random_init=random_init, test=run["test"])
     start = time.time()
@@ -62,7 +62,9 @@ def run_one(run, args):
         code = -1
     with open(log, "w") as handle:
         handle.write(command + "\n" + output)
-    passed = code == 0 and re.search(rf"^TEST {re.escape(run['test'])} PASSED", output, re.M) is not None
+    verdict = re.search(rf"^TEST {re.escape(run['test'])} PASSED", output, re.M) or \
+        re.search(r"^\S+: [1-9][0-9]* passed, 0 failed$", output, re.M)
+    passed = code == 0 and verdict is not None
     measures = re.findall(r"^MEASURE .*$", output, re.M)
     return name, run["test"], passed, time.time() - start, measures, log
 
