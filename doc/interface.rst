@@ -341,6 +341,17 @@ Errors
      - fatal: STATUS.FATAL_ACCOUNTING set, logged, interrupt
      - yes
 
+Quarantine takes a flow out of scheduling only. After a double-bit error on a read for
+transmission, the damaged packet is ended with a stomp on its last flit already in the read
+pipeline and its remaining flits are freed without being sent. The flow then gets a fresh quantum
+(C = phi, EC = RC) and returns to the lists with the rest of its queue intact. Its arrivals are
+accepted throughout. A flowtab parity error gives the flow a fresh quantum in the same way and
+loses no packet. This is not built yet.
+
+When a stomp closes a packet that is still open at intake (a stall timeout on a cut-through
+packet), the flow's count first takes the flits stored so far, then loses the flits released. The
+later flits of that packet are discarded at intake and change no count. This is not built yet.
+
 Registers
 ---------
 
