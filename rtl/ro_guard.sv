@@ -129,14 +129,16 @@ module ro_guard
   assign log_pop = csr_guard_log_pop && (log_count_q != '0);
   assign log_space = log_count_t'(ERRLOG_DEPTH) - log_count_q + log_count_t'(log_pop);
 
+  // the rank counts every earlier report, so only the space check waits for the pop
   always_comb begin
+    log_count_t rank;
+    rank = '0;
     log_push_count = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      source_rank[source]   = log_push_count;
-      source_accept[source] = source_valid[source] && (log_push_count < log_space);
-      if (source_accept[source]) begin
-        log_push_count = log_push_count + log_count_t'(1);
-      end
+      source_rank[source] = rank;
+      source_accept[source] = source_valid[source] && (rank < log_space);
+      rank = rank + log_count_t'(source_valid[source]);
+      log_push_count = log_push_count + log_count_t'(source_accept[source]);
     end
   end
 

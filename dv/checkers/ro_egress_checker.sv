@@ -35,13 +35,13 @@ module ro_egress_checker
 
   // counters in range
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= LINK_CREDIT_W'(LINK_CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(credit_q) <= LINK_CREDITS);
 
   a_window_range :
-  assert property (@(posedge clk) disable iff (!rst_n) window_q <= WINDOW_W'(REPLAY_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(window_q) <= REPLAY_DEPTH);
 
   a_sent_range :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_count <= seq_t'(REPLAY_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sent_count) <= REPLAY_DEPTH);
 
   // reads that are issued but not yet numbered hold their slot for exactly two cycles
   a_window_count :

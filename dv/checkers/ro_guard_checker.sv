@@ -15,9 +15,7 @@ module ro_guard_checker
 
   // log occupancy
   a_log_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) guard_csr_log_count <= $bits(
-      guard_csr_log_count
-  )'(ERRLOG_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(guard_csr_log_count) <= ERRLOG_DEPTH);
 
   a_log_valid :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -131,7 +131,9 @@ module tb_egress;
 
   always @(negedge clk) begin
     fbuf_egr_read_issue_s3 <= 1'b0;
-    if (rst_n && source_enable && egr_fbuf_read_ok && ($urandom_range(99) < issue_percent)) begin
+    if (rst_n && source_enable && egr_fbuf_read_ok && (int'($urandom_range(
+            99
+        )) < issue_percent)) begin
       fbuf_egr_read_issue_s3 <= 1'b1;
     end
   end
@@ -150,7 +152,7 @@ module tb_egress;
         issued_flit.flow  = flow_t'($urandom);
         issued_flit.head  = 1'($urandom);
         issued_flit.tail  = 1'($urandom);
-        issued_flit.stomp = 1'($urandom_range(7) == 0);
+        issued_flit.stomp = $urandom_range(7) == 0;
         flit_s4 <= issued_flit;
         expected_flits.push_back(issued_flit);
         issued_count <= issued_count + 1;
@@ -212,10 +214,10 @@ module tb_egress;
   always @(negedge clk) begin
     int amount;
     link_credit_return <= '0;
-    if (rst_n && return_enable && ($urandom_range(99) < return_percent)) begin
-      amount = $urandom_range(3);
+    if (rst_n && return_enable && (int'($urandom_range(99)) < return_percent)) begin
+      amount = int'($urandom_range(3));
       if (amount > partner_held) amount = partner_held;
-      link_credit_return <= CREDIT_RETURN_W'(amount);
+      link_credit_return <= CREDIT_RETURN_W'(unsigned'(amount));
     end
   end
 
@@ -308,7 +310,7 @@ module tb_egress;
     ack_valid = 1'b1;
     ack.nak   = nak;
     ack.seq   = seq;
-    ack.check = serial_crc8(nak, seq) ^ (damage ? 8'(1 << $urandom_range(7)) : 8'h00);
+    ack.check = serial_crc8(nak, seq) ^ (damage ? 8'h01 << $urandom_range(7) : 8'h00);
     @(negedge clk);
     ack_valid = 1'b0;
     ack = '0;
@@ -422,11 +424,11 @@ module tb_egress;
     write_tail  <= 1'b0;
     read_valid  <= 1'b0;
     if (rst_n && buffer_enable) begin
-      if (fbuf_free_count > 1 && $urandom_range(1)) begin
+      if (fbuf_free_count > 1 && $urandom_range(1) == 1) begin
         write_valid <= 1'b1;
         write_tail  <= ing_guard_open_count == count_t'(MAX_PKT_LEN - 1) || $urandom_range(3) == 0;
       end
-      if (stored_lengths.size() != 0 && $urandom_range(1)) begin
+      if (stored_lengths.size() != 0 && $urandom_range(1) == 1) begin
         read_valid <= 1'b1;
       end
     end
@@ -467,7 +469,7 @@ module tb_egress;
     err_report_t value;
     value.err_type = err_type;
     value.flow = flow_t'(tag);
-    value.info = 16'(tag);
+    value.info = 16'(unsigned'(tag));
     return value;
   endfunction
 
@@ -582,9 +584,8 @@ module tb_egress;
 
   initial begin
     string test_name;
-    seq_t oldest;
-    seq_t future_seq;
-    int window;
+    seq_t  oldest;
+    seq_t  future_seq;
 
     cfg = '0;
     rst_n = 1'b0;
@@ -683,7 +684,6 @@ module tb_egress;
         0: send_ack(1'b0, last_received_seq, 1'b1);
         1: begin
           oldest = u_dut.oldest_seq_q;
-          window = int'(u_dut.window_q);
           future_seq = oldest + seq_t'(REPLAY_DEPTH + 1);
           send_ack(1'b0, future_seq, 1'b0);
           if (u_dut.oldest_seq_q !== oldest) begin
