@@ -1,0 +1,12 @@
+rtl/ro_pkg.sv
+rtl/mem/ro_ram_sp.sv
+rtl/common/ro_secded_enc.sv
+rtl/common/ro_secded_dec.sv
+rtl/ro_fbuf_array.sv
+rtl/ro_fbuf_alloc.sv
+rtl/ro_fbuf_link.sv
+rtl/ro_fbuf_pq.sv
+rtl/ro_fbuf_read.sv
+rtl/ro_fbuf.sv
+dv/checkers/ro_fbuf_checker.sv
+dv/unit/fbuf/tb_fbuf.sv

@@ -1,0 +1,760 @@
+module tb_fbuf;
+  import ro_pkg::*;
+
+  localparam int RAM_W = DATA_W + NUM_WORDS * ECC_W;
+  localparam int CODE_W = WORD_W + ECC_W;
+
+  typedef enum int {
+    PHASE_LONE,
+    PHASE_LONE_GAPS,
+    PHASE_FEW,
+    PHASE_MANY,
+    PHASE_SLOW,
+    PHASE_BURST,
+    PHASE_FULL,
+    PHASE_SCRIPT,
+    PHASE_DRAIN
+  } phase_e;
+
+  logic clk;
+  logic rst_n;
+  csr_cfg_t cfg;
+  logic ing_fbuf_write_valid_s1;
+  buf_write_t ing_fbuf_write_s1;
+  addr_t fbuf_ing_write_addr_s1;
+  count_t fbuf_free_count;
+  logic sched_fbuf_append_valid_s2;
+  pq_append_t sched_fbuf_append_s2;
+  logic sched_fbuf_pop_valid_s2;
+  flow_t sched_fbuf_pop_flow_s2;
+  logic fbuf_sched_pop_last_s2;
+  logic fbuf_sched_need_s2;
+  logic egr_fbuf_read_ok;
+  logic fbuf_egr_read_issue_s3;
+  logic fbuf_pkt_end_valid_s3;
+  pkt_end_t fbuf_pkt_end_s3;
+  count_t fbuf_guard_read_count;
+  logic fbuf_egr_flit_valid_s5;
+  buf_flit_t fbuf_egr_flit_s5;
+  logic fbuf_guard_err_valid;
+  err_report_t fbuf_guard_err;
+  tm_events_t fbuf_events;
+
+  ro_fbuf u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg                       (cfg),
+      .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
+      .ing_fbuf_write_s1         (ing_fbuf_write_s1),
+      .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+      .fbuf_free_count           (fbuf_free_count),
+      .sched_fbuf_append_valid_s2(sched_fbuf_append_valid_s2),
+      .sched_fbuf_append_s2      (sched_fbuf_append_s2),
+      .sched_fbuf_pop_valid_s2   (sched_fbuf_pop_valid_s2),
+      .sched_fbuf_pop_flow_s2    (sched_fbuf_pop_flow_s2),
+      .fbuf_sched_pop_last_s2    (fbuf_sched_pop_last_s2),
+      .fbuf_sched_need_s2        (fbuf_sched_need_s2),
+      .egr_fbuf_read_ok          (egr_fbuf_read_ok),
+      .fbuf_egr_read_issue_s3    (fbuf_egr_read_issue_s3),
+      .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
+      .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+      .fbuf_guard_read_count     (fbuf_guard_read_count),
+      .fbuf_egr_flit_valid_s5    (fbuf_egr_flit_valid_s5),
+      .fbuf_egr_flit_s5          (fbuf_egr_flit_s5),
+      .fbuf_guard_err_valid      (fbuf_guard_err_valid),
+      .fbuf_guard_err            (fbuf_guard_err),
+      .fbuf_events               (fbuf_events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // flit and packet records, indexed by id in write order
+  logic [DATA_W-1:0] flit_data[$];
+  flow_t flit_flow[$];
+  bit flit_head[$];
+  bit flit_tail[$];
+  bit flit_marked[$];
+  bit flit_single_error[$];
+  bit flit_double_error[$];
+  bit flit_written[$];
+  addr_t flit_addr[$];
+  int flit_position[$];
+  int flit_cycle[$];
+  int packet_first[$];
+  int packet_length[$];
+
+  // scheduler view: packets appended per flow, and the flits owed to the read engine and the link
+  int flow_queue[NUM_FLOWS][$];
+  int read_order[$];
+  int link_order[$];
+
+  // ingress state
+  bit open_valid;
+  int open_packet;
+  int open_next;
+  bit arrival_valid;
+  int arrival_packet;
+  addr_t arrival_addr;
+  int inject_flit;
+
+  // phase settings
+  phase_e phase;
+  int lone_flow;
+  int flow_span;
+  int max_length;
+  int min_length;
+  int gap_percent;
+  int read_percent;
+  int pop_percent;
+  int inject_percent;
+  bit burst_on;
+
+  // scripted traffic, a negative value or zero leaves the choice random
+  int fixed_flow;
+  int fixed_length;
+  int pop_only;
+  int write_budget;
+  int head_gap;
+  int head_gap_left;
+
+  // results
+  int errors;
+  int cycles;
+  int written;
+  int issued;
+  int sent;
+  int lone_cycles;
+  int lone_sent;
+  int cut_through;
+  int next_cycle_reads;
+  int own_successor;
+  int pop_empty_appended;
+  int pop_one_appended;
+  int blocked_reads;
+  int single_injected;
+  int double_injected;
+  int single_seen;
+  int double_seen;
+  int marked_seen;
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] data;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      data[word*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic int ram_bit(int word, int code_bit);
+    return (code_bit < WORD_W) ? word * WORD_W + code_bit : DATA_W + word * ECC_W + code_bit - WORD_W;
+  endfunction
+
+  task automatic flip(addr_t addr, int bit_index);
+    int index;
+    index = int'(addr[BANK_ADDR_W-1:0]);
+    case (int'(addr[ADDR_W-1-:BANK_W]))
+      0: u_dut.g_bank[0].u_ram.flip_bit(index, bit_index);
+      1: u_dut.g_bank[1].u_ram.flip_bit(index, bit_index);
+      2: u_dut.g_bank[2].u_ram.flip_bit(index, bit_index);
+      default: u_dut.g_bank[3].u_ram.flip_bit(index, bit_index);
+    endcase
+  endtask
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycles, message);
+  endtask
+
+  task automatic set_phase(phase_e next_phase);
+    phase = next_phase;
+    lone_flow = pick(0, NUM_FLOWS - 1);
+    min_length = 1;
+    fixed_flow = -1;
+    fixed_length = 0;
+    pop_only = -1;
+    write_budget = -1;
+    head_gap = 0;
+    head_gap_left = 0;
+    case (phase)
+      PHASE_LONE: begin
+        flow_span = 1;
+        max_length = (MAX_PKT_LEN < 2) ? MAX_PKT_LEN : 2;
+        gap_percent = 0;
+        read_percent = 100;
+        pop_percent = 100;
+        inject_percent = 0;
+      end
+      PHASE_LONE_GAPS: begin
+        flow_span = 1;
+        max_length = (MAX_PKT_LEN < 3) ? MAX_PKT_LEN : 3;
+        gap_percent = 25;
+        read_percent = 85;
+        pop_percent = 100;
+        inject_percent = 0;
+      end
+      PHASE_FEW: begin
+        flow_span = (NUM_FLOWS < 4) ? NUM_FLOWS : 4;
+        max_length = MAX_PKT_LEN;
+        gap_percent = 20;
+        read_percent = 80;
+        pop_percent = 90;
+        inject_percent = 4;
+      end
+      PHASE_MANY: begin
+        flow_span = NUM_FLOWS;
+        max_length = (MAX_PKT_LEN < 8) ? MAX_PKT_LEN : 8;
+        gap_percent = 5;
+        read_percent = 60;
+        pop_percent = 70;
+        inject_percent = 4;
+      end
+      PHASE_SLOW: begin
+        flow_span = NUM_FLOWS;
+        max_length = MAX_PKT_LEN;
+        gap_percent = 0;
+        read_percent = 15;
+        pop_percent = 100;
+        inject_percent = 4;
+      end
+      PHASE_BURST: begin
+        flow_span = (NUM_FLOWS < 16) ? NUM_FLOWS : 16;
+        max_length = MAX_PKT_LEN;
+        gap_percent = 10;
+        read_percent = 100;
+        pop_percent = 100;
+        inject_percent = 4;
+      end
+      PHASE_FULL: begin
+        flow_span = NUM_FLOWS;
+        max_length = MAX_PKT_LEN;
+        min_length = MAX_PKT_LEN;
+        gap_percent = 30;
+        read_percent = 60;
+        pop_percent = 100;
+        inject_percent = 0;
+      end
+      PHASE_SCRIPT: begin
+        gap_percent = 0;
+        read_percent = 0;
+        pop_percent = 100;
+        inject_percent = 0;
+      end
+      default: begin
+        read_percent = 100;
+        pop_percent = 100;
+        inject_percent = 0;
+      end
+    endcase
+  endtask
+
+  function automatic int new_packet();
+    int packet;
+    int length;
+    flow_t flow;
+    packet = packet_first.size();
+    length = chance(50) ? pick(1, (max_length < 3) ? max_length : 3) : pick(1, max_length);
+    length = (length < min_length) ? min_length : length;
+    flow   = flow_t'((flow_span == 1) ? lone_flow : pick(0, flow_span - 1));
+    if (fixed_length > 0) begin
+      length = fixed_length;
+    end
+    if (fixed_flow >= 0) begin
+      flow = flow_t'(fixed_flow);
+    end
+    packet_first.push_back(flit_data.size());
+    packet_length.push_back(length);
+    for (int position = 0; position < length; position++) begin
+      flit_data.push_back(random_data());
+      flit_flow.push_back(flow);
+      flit_head.push_back(position == 0);
+      flit_tail.push_back(position == length - 1);
+      flit_marked.push_back(1'b0);
+      flit_single_error.push_back(1'b0);
+      flit_double_error.push_back(1'b0);
+      flit_written.push_back(1'b0);
+      flit_addr.push_back('0);
+      flit_position.push_back(position);
+      flit_cycle.push_back(0);
+    end
+    return packet;
+  endfunction
+
+  // ingress: one packet open at a time, a head only with MAX_PKT_LEN entries free
+  task automatic drive_write(output int flit);
+    bit poison;
+    bit stomp;
+    flit = -1;
+    ing_fbuf_write_valid_s1 = 1'b0;
+    ing_fbuf_write_s1 = '0;
+    if (chance(gap_percent) || write_budget == 0) begin
+      return;
+    end
+    if (head_gap_left > 0) begin
+      head_gap_left--;
+      return;
+    end
+    if (!open_valid) begin
+      if (phase == PHASE_DRAIN || (phase != PHASE_SCRIPT && int'(fbuf_free_count) < MAX_PKT_LEN)) begin
+        return;
+      end
+      open_packet = new_packet();
+      open_next   = packet_first[open_packet];
+      open_valid  = 1'b1;
+    end
+    flit = open_next;
+    if (write_budget > 0) begin
+      write_budget--;
+    end
+    if (flit_head[flit] && !flit_tail[flit]) begin
+      head_gap_left = head_gap;
+    end
+    poison = chance(inject_percent / 2);
+    stomp = chance(inject_percent / 2);
+    flit_marked[flit] = poison || stomp;
+    ing_fbuf_write_valid_s1 = 1'b1;
+    ing_fbuf_write_s1 = '{
+        data: flit_data[flit],
+        flow : flit_flow[flit],
+        head: flit_head[flit],
+        tail: flit_tail[flit],
+        poison: poison,
+        stomp: stomp
+    };
+  endtask
+
+  // scheduler: the append is applied before the pop, and a pop only with need
+  task automatic drive_pop();
+    int candidates[$];
+    int flow;
+    sched_fbuf_pop_valid_s2 = 1'b0;
+    sched_fbuf_pop_flow_s2  = '0;
+    if (!fbuf_sched_need_s2 || !chance(pop_percent)) begin
+      return;
+    end
+    for (int index = 0; index < NUM_FLOWS; index++) begin
+      if (flow_queue[index].size() != 0 && (pop_only < 0 || index == pop_only)) begin
+        candidates.push_back(index);
+      end
+    end
+    if (candidates.size() == 0) begin
+      return;
+    end
+    if (sched_fbuf_append_valid_s2 && chance(
+            50
+        ) && (pop_only < 0 || int'(sched_fbuf_append_s2.flow) == pop_only)) begin
+      flow = int'(sched_fbuf_append_s2.flow);
+    end else begin
+      flow = candidates[pick(0, candidates.size()-1)];
+    end
+    sched_fbuf_pop_valid_s2 = 1'b1;
+    sched_fbuf_pop_flow_s2  = flow_t'(flow);
+  endtask
+
+  task automatic check_output();
+    int flit;
+    bit expect_stomp;
+    if (!fbuf_egr_flit_valid_s5) begin
+      if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
+        fail("ECC event without a flit");
+      end
+      return;
+    end
+    if (link_order.size() == 0) begin
+      fail("unexpected flit out");
+      return;
+    end
+    flit = link_order.pop_front();
+    sent++;
+    if (phase == PHASE_LONE) begin
+      lone_sent++;
+    end
+    expect_stomp = flit_marked[flit] || flit_double_error[flit];
+    if (!flit_double_error[flit] && fbuf_egr_flit_s5.data !== flit_data[flit]) begin
+      fail($sformatf("flit %0d data mismatch", flit));
+    end
+    if (fbuf_egr_flit_s5.flow !== flit_flow[flit] || fbuf_egr_flit_s5.head !== flit_head[flit] ||
+        fbuf_egr_flit_s5.tail !== flit_tail[flit] || fbuf_egr_flit_s5.stomp !== expect_stomp) begin
+      fail($sformatf(
+           "flit %0d: flow %0d head %0b tail %0b stomp %0b, expected %0d %0b %0b %0b",
+           flit,
+           fbuf_egr_flit_s5.flow,
+           fbuf_egr_flit_s5.head,
+           fbuf_egr_flit_s5.tail,
+           fbuf_egr_flit_s5.stomp,
+           flit_flow[flit],
+           flit_head[flit],
+           flit_tail[flit],
+           expect_stomp
+           ));
+    end
+    if (flit_marked[flit]) begin
+      marked_seen++;
+    end
+    if (fbuf_events.ecc_corrected !== flit_single_error[flit] ||
+        fbuf_events.ecc_uncorrectable !== flit_double_error[flit]) begin
+      fail($sformatf(
+           "flit %0d: ECC events %0b %0b, expected %0b %0b",
+           flit,
+           fbuf_events.ecc_corrected,
+           fbuf_events.ecc_uncorrectable,
+           flit_single_error[flit],
+           flit_double_error[flit]
+           ));
+    end
+    if (flit_single_error[flit] || flit_double_error[flit]) begin
+      if (!fbuf_guard_err_valid || fbuf_guard_err.flow !== flit_flow[flit] ||
+          fbuf_guard_err.info !== 16'(flit_addr[flit]) ||
+          fbuf_guard_err.err_type !== (flit_double_error[flit] ? ERR_ECC_UNCORRECTABLE
+                                                               : ERR_ECC_CORRECTED)) begin
+        fail($sformatf("flit %0d: wrong or missing ECC report", flit));
+      end
+      if (flit_double_error[flit]) begin
+        double_seen++;
+      end else begin
+        single_seen++;
+      end
+    end else if (fbuf_guard_err_valid) begin
+      fail($sformatf("flit %0d: unexpected error report", flit));
+    end
+  endtask
+
+  task automatic check_issue();
+    int flit;
+    int packet_start;
+    if (!fbuf_egr_read_issue_s3) begin
+      if (fbuf_pkt_end_valid_s3) begin
+        fail("packet end without a read");
+      end
+      return;
+    end
+    if (!egr_fbuf_read_ok) begin
+      fail("read without permission");
+    end
+    if (read_order.size() == 0) begin
+      fail("read with nothing granted");
+      return;
+    end
+    flit = read_order.pop_front();
+    issued++;
+    if (!flit_written[flit]) begin
+      fail($sformatf("flit %0d read before it was written", flit));
+    end
+    packet_start = flit - flit_position[flit];
+    if (flit_head[flit] && !flit_written[flit+packet_length_of(flit)-1]) begin
+      cut_through++;
+    end
+    if (flit_cycle[flit] == cycles - 1) begin
+      next_cycle_reads++;
+    end
+    if (int'(fbuf_guard_read_count) != flit_position[flit]) begin
+      fail($sformatf(
+           "read count %0d at flit position %0d", fbuf_guard_read_count, flit_position[flit]));
+    end
+    if (fbuf_pkt_end_valid_s3 !== flit_tail[flit]) begin
+      fail($sformatf("flit %0d: packet end %0b", flit, fbuf_pkt_end_valid_s3));
+    end else if (flit_tail[flit] && (fbuf_pkt_end_s3.flow !== flit_flow[packet_start] ||
+                                     int'(fbuf_pkt_end_s3.len) != flit_position[flit] + 1 ||
+                                     fbuf_pkt_end_s3.stomp !== 1'b0)) begin
+      fail($sformatf(
+           "flit %0d: packet end flow %0d len %0d", flit, fbuf_pkt_end_s3.flow, fbuf_pkt_end_s3.len
+           ));
+    end
+    link_order.push_back(flit);
+  endtask
+
+  function automatic int packet_length_of(int flit);
+    int start;
+    start = flit - flit_position[flit];
+    for (int index = packet_first.size() - 1; index >= 0; index--) begin
+      if (packet_first[index] == start) begin
+        return packet_length[index];
+      end
+    end
+    return 1;
+  endfunction
+
+  // one clock cycle: drive after the falling edge, check just before the rising edge
+  task automatic step();
+    int flit;
+    int expected_free;
+    int packet;
+    int queued;
+    @(negedge clk);
+    cycles++;
+
+    if (inject_flit >= 0) begin
+      if (chance(60)) begin
+        flit_single_error[inject_flit] = 1'b1;
+        single_injected++;
+        flip(flit_addr[inject_flit], pick(0, RAM_W - 1));
+      end else begin
+        int word;
+        int first_bit;
+        int second_bit;
+        word = pick(0, NUM_WORDS - 1);
+        first_bit = pick(0, CODE_W - 1);
+        second_bit = (first_bit + pick(1, CODE_W - 1)) % CODE_W;
+        flit_double_error[inject_flit] = 1'b1;
+        double_injected++;
+        flip(flit_addr[inject_flit], ram_bit(word, first_bit));
+        flip(flit_addr[inject_flit], ram_bit(word, second_bit));
+      end
+      inject_flit = -1;
+    end
+
+    drive_write(flit);
+
+    sched_fbuf_append_valid_s2 = arrival_valid;
+    sched_fbuf_append_s2 = '0;
+    if (arrival_valid) begin
+      sched_fbuf_append_s2 = '{
+          flow : flit_flow[packet_first[arrival_packet]],
+          head_addr: arrival_addr,
+          single: packet_length[arrival_packet] == 1
+      };
+      flow_queue[sched_fbuf_append_s2.flow].push_back(arrival_packet);
+    end
+
+    if (phase == PHASE_BURST && chance(3)) begin
+      burst_on = !burst_on;
+    end
+    // Reads are held off while a packet fills the buffer, so that the free entries gather in the
+    // bank the read engine waits on and the next reads collide with the writes.
+    if (phase == PHASE_BURST) begin
+      egr_fbuf_read_ok = burst_on;
+    end else if (phase == PHASE_FULL && open_valid && int'(fbuf_free_count) > NUM_BANKS * 2) begin
+      egr_fbuf_read_ok = 1'b0;
+    end else begin
+      egr_fbuf_read_ok = chance(read_percent);
+    end
+
+    #1;
+    drive_pop();
+
+    #1;
+    expected_free = BUF_FLITS - written + issued;
+    if (int'(fbuf_free_count) != expected_free) begin
+      fail($sformatf("free count %0d, expected %0d", fbuf_free_count, expected_free));
+    end
+
+    if (u_dut.read_want_valid && egr_fbuf_read_ok && u_dut.read_blocked) begin
+      blocked_reads++;
+    end
+
+    if (sched_fbuf_pop_valid_s2) begin
+      queued = flow_queue[sched_fbuf_pop_flow_s2].size();
+      if (sched_fbuf_append_valid_s2 && sched_fbuf_append_s2.flow == sched_fbuf_pop_flow_s2) begin
+        if (queued == 1) begin
+          pop_empty_appended++;
+        end else if (queued == 2) begin
+          pop_one_appended++;
+        end
+      end
+      if (fbuf_sched_pop_last_s2 !== (queued == 1)) begin
+        fail($sformatf(
+             "pop of flow %0d with %0d packets: last %0b",
+             sched_fbuf_pop_flow_s2,
+             queued,
+             fbuf_sched_pop_last_s2
+             ));
+      end
+      packet = flow_queue[sched_fbuf_pop_flow_s2].pop_front();
+      for (int position = 0; position < packet_length[packet]; position++) begin
+        read_order.push_back(packet_first[packet] + position);
+      end
+    end
+
+    check_issue();
+    check_output();
+
+    arrival_valid = 1'b0;
+    if (flit >= 0) begin
+      written++;
+      flit_written[flit] = 1'b1;
+      flit_addr[flit] = fbuf_ing_write_addr_s1;
+      flit_cycle[flit] = cycles;
+      if (!flit_head[flit] && flit_addr[flit-1] == fbuf_ing_write_addr_s1) begin
+        own_successor++;
+      end
+      if (flit_head[flit]) begin
+        arrival_valid  = 1'b1;
+        arrival_packet = open_packet;
+        arrival_addr   = fbuf_ing_write_addr_s1;
+      end
+      if (flit_tail[flit]) begin
+        open_valid = 1'b0;
+      end else begin
+        open_next++;
+      end
+      if (chance(inject_percent)) begin
+        inject_flit = flit;
+      end
+    end
+
+    if (phase == PHASE_LONE) begin
+      lone_cycles++;
+    end
+  endtask
+
+  function automatic bit all_done();
+    int queued;
+    queued = 0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      queued += flow_queue[flow].size();
+    end
+    return !open_valid && !arrival_valid && queued == 0 && read_order.size() == 0 &&
+        link_order.size() == 0 && !fbuf_egr_flit_valid_s5;
+  endfunction
+
+  // The read engine holds a flit of bank 0 unread while 1-flit packets of another flow fill the
+  // other banks. A 2-flit packet then waits two cycles between its flits, so its head is read and
+  // freed before its tail is written, and the tail is allocated the address the head just left.
+  task automatic run_own_successor();
+    int successors_before;
+    successors_before = own_successor;
+    set_phase(PHASE_SCRIPT);
+    pop_only = 0;
+    fixed_flow = 0;
+    fixed_length = 1;
+    write_budget = 1;
+    repeat (4) step();
+    fixed_flow   = NUM_FLOWS - 1;
+    write_budget = BUF_FLITS - BANK_DEPTH;
+    repeat (BUF_FLITS) step();
+    read_percent = 100;
+    repeat (4) step();
+    fixed_flow = 0;
+    fixed_length = 2;
+    head_gap = 2;
+    write_budget = 2;
+    repeat (8) step();
+    if (own_successor == successors_before) begin
+      fail("tail not written at the address of its head");
+    end
+    pop_only = -1;
+    write_budget = 0;
+    repeat (BUF_FLITS + 8) step();
+  endtask
+
+  task automatic run_phase(phase_e next_phase, int length);
+    set_phase(next_phase);
+    repeat (length) step();
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    int drain_cycles;
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "fbuf_random";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    cfg = '0;
+    rst_n = 1'b0;
+    ing_fbuf_write_valid_s1 = 1'b0;
+    ing_fbuf_write_s1 = '0;
+    sched_fbuf_append_valid_s2 = 1'b0;
+    sched_fbuf_append_s2 = '0;
+    sched_fbuf_pop_valid_s2 = 1'b0;
+    sched_fbuf_pop_flow_s2 = '0;
+    egr_fbuf_read_ok = 1'b0;
+    open_valid = 1'b0;
+    arrival_valid = 1'b0;
+    inject_flit = -1;
+    burst_on = 1'b1;
+    errors = 0;
+    cycles = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test)
+      "fbuf_lone": begin
+        run_phase(PHASE_LONE, 2000);
+        run_phase(PHASE_LONE_GAPS, 2000);
+      end
+      "fbuf_corner": begin
+        run_own_successor();
+      end
+      default: begin
+        run_own_successor();
+        run_phase(PHASE_LONE, 1000);
+        run_phase(PHASE_LONE_GAPS, 1000);
+        run_phase(PHASE_FEW, 4000);
+        run_phase(PHASE_MANY, 4000);
+        run_phase(PHASE_SLOW, 4000);
+        run_phase(PHASE_BURST, 4000);
+        run_phase(PHASE_FULL, 3000);
+        run_phase(PHASE_LONE, 1000);
+      end
+    endcase
+
+    set_phase(PHASE_DRAIN);
+    drain_cycles = 0;
+    while (!all_done() && drain_cycles < 20 * BUF_FLITS + 1000) begin
+      step();
+      drain_cycles++;
+    end
+    repeat (4) step();
+
+    if (!all_done()) begin
+      fail($sformatf(
+           "not drained: %0d reads and %0d flits outstanding", read_order.size(), link_order.size()
+           ));
+    end
+    if (int'(fbuf_free_count) != BUF_FLITS) begin
+      fail($sformatf("free count %0d after the drain", fbuf_free_count));
+    end
+    if (single_seen != single_injected || double_seen != double_injected) begin
+      fail($sformatf(
+           "ECC errors seen %0d/%0d of %0d/%0d injected",
+           single_seen,
+           double_seen,
+           single_injected,
+           double_injected
+           ));
+    end
+    if (lone_cycles > 0 && lone_sent * 100 < lone_cycles * 90) begin
+      fail($sformatf("lone flow sent %0d flits in %0d cycles", lone_sent, lone_cycles));
+    end
+    if (test != "fbuf_corner" && (pop_empty_appended == 0 || pop_one_appended == 0 ||
+                                  cut_through == 0 || next_cycle_reads == 0)) begin
+      fail("same-cycle append and pop or cut-through not exercised");
+    end
+    if (test == "fbuf_random" && (blocked_reads == 0 || single_seen == 0 || double_seen == 0 ||
+                                marked_seen == 0)) begin
+      fail("blocked reads, ECC errors or marked flits not exercised");
+    end
+
+    $display("MEASURE flits %0d written %0d sent in %0d cycles", written, sent, cycles);
+    $display("MEASURE lone flow %0d flits in %0d cycles", lone_sent, lone_cycles);
+    $display("MEASURE cut-through %0d, pop of appended %0d/%0d, blocked reads %0d", cut_through,
+             pop_empty_appended, pop_one_appended, blocked_reads);
+    $display(
+        "MEASURE reads in the cycle after the write %0d, flits at the address of their predecessor %0d",
+        next_cycle_reads, own_successor);
+    $display("MEASURE ECC corrected %0d uncorrectable %0d, marked %0d", single_seen, double_seen,
+             marked_seen);
+    if (errors == 0) begin
+      $display("TEST %s PASSED", test);
+    end else begin
+      $display("TEST %s FAILED with %0d errors", test, errors);
+    end
+    $finish;
+  end
+
+endmodule

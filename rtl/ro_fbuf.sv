@@ -1,0 +1,278 @@
+module ro_fbuf
+  import ro_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    // no buffer setting is configurable yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_cfg_t    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        ing_fbuf_write_valid_s1,
+    // the flow of a written flit is not stored, the read engine takes it from the grant
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  buf_write_t  ing_fbuf_write_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output addr_t       fbuf_ing_write_addr_s1,
+    output count_t      fbuf_free_count,
+    input  logic        sched_fbuf_append_valid_s2,
+    input  pq_append_t  sched_fbuf_append_s2,
+    input  logic        sched_fbuf_pop_valid_s2,
+    input  flow_t       sched_fbuf_pop_flow_s2,
+    output logic        fbuf_sched_pop_last_s2,
+    output logic        fbuf_sched_need_s2,
+    input  logic        egr_fbuf_read_ok,
+    output logic        fbuf_egr_read_issue_s3,
+    output logic        fbuf_pkt_end_valid_s3,
+    output pkt_end_t    fbuf_pkt_end_s3,
+    output count_t      fbuf_guard_read_count,
+    output logic        fbuf_egr_flit_valid_s5,
+    output buf_flit_t   fbuf_egr_flit_s5,
+    output logic        fbuf_guard_err_valid,
+    output err_report_t fbuf_guard_err,
+    output tm_events_t  fbuf_events
+);
+
+  localparam int RAM_W = DATA_W + NUM_WORDS * ECC_W;
+
+  typedef logic [BANK_ADDR_W-1:0] index_t;
+
+  // read issue information carried to the RAM output stage
+  typedef struct packed {
+    addr_t addr;
+    flow_t flow;
+    logic head;
+    logic tail;
+    logic stomp;
+  } read_info_t;
+
+  // write side
+  addr_t write_addr_s1;
+  logic [BANK_W-1:0] write_bank_s1;
+  logic [RAM_W-1:0] write_word_s1;
+
+  // read side
+  logic grant_valid_s2;
+  grant_t grant_s2;
+  logic read_want_valid;
+  logic [BANK_W-1:0] read_want_bank;
+  logic read_blocked;
+  logic read_issue_s3;
+  addr_t read_addr_s3;
+  flow_t read_flow_s3;
+  logic read_head_s3;
+  logic read_tail_s3;
+  logic mark_poison_s3;
+  logic mark_stomp_s3;
+  addr_t follow_addr;
+  logic follow_valid;
+  addr_t follow_next;
+  logic follow_is_tail;
+
+  // RAM banks
+  logic [NUM_BANKS-1:0] bank_read_s3;
+  logic [NUM_BANKS-1:0] bank_write_s1;
+  logic [NUM_BANKS-1:0][RAM_W-1:0] bank_rdata_s4;
+
+  // output stage
+  logic read_valid_s4;
+  read_info_t read_info_s3;
+  read_info_t read_info_s4;
+  logic [BANK_W-1:0] read_bank_s4;
+  logic [RAM_W-1:0] read_word_s4;
+  logic [DATA_W-1:0] corrected_data_s4;
+  logic [NUM_WORDS-1:0] word_corrected_s4;
+  logic [NUM_WORDS-1:0] word_uncorrectable_s4;
+  logic ecc_corrected_s4;
+  logic ecc_uncorrectable_s4;
+  buf_flit_t flit_s4;
+  logic err_valid_s4;
+  err_report_t err_s4;
+  tm_events_t events_s4;
+
+  // allocation and free
+  ro_fbuf_alloc u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (ing_fbuf_write_valid_s1),
+      .read_want_valid(read_want_valid),
+      .read_want_bank (read_want_bank),
+      .free_valid     (read_issue_s3),
+      .free_addr      (read_addr_s3),
+      .write_addr     (write_addr_s1),
+      .write_bank     (write_bank_s1),
+      .read_blocked   (read_blocked),
+      .free_count     (fbuf_free_count)
+  );
+
+  assign fbuf_ing_write_addr_s1 = write_addr_s1;
+
+  // flit link and marks
+  ro_fbuf_link u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write_valid   (ing_fbuf_write_valid_s1),
+      .write_addr    (write_addr_s1),
+      .write_head    (ing_fbuf_write_s1.head),
+      .write_tail    (ing_fbuf_write_s1.tail),
+      .write_poison  (ing_fbuf_write_s1.poison),
+      .write_stomp   (ing_fbuf_write_s1.stomp),
+      .follow_addr   (follow_addr),
+      .follow_valid  (follow_valid),
+      .follow_next   (follow_next),
+      .follow_is_tail(follow_is_tail),
+      .mark_addr     (read_addr_s3),
+      .mark_poison   (mark_poison_s3),
+      .mark_stomp    (mark_stomp_s3)
+  );
+
+  // packet queues
+  ro_fbuf_pq u_pq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .append_valid(sched_fbuf_append_valid_s2),
+      .append      (sched_fbuf_append_s2),
+      .pop_valid   (sched_fbuf_pop_valid_s2),
+      .pop_flow    (sched_fbuf_pop_flow_s2),
+      .pop_head    (grant_s2),
+      .pop_last    (fbuf_sched_pop_last_s2)
+  );
+
+  assign grant_valid_s2 = sched_fbuf_pop_valid_s2;
+
+  // read engine
+  ro_fbuf_read u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_ok       (egr_fbuf_read_ok),
+      .grant_valid   (grant_valid_s2),
+      .grant         (grant_s2),
+      .need          (fbuf_sched_need_s2),
+      .want_valid    (read_want_valid),
+      .want_bank     (read_want_bank),
+      .read_blocked  (read_blocked),
+      .issue         (read_issue_s3),
+      .issue_addr    (read_addr_s3),
+      .issue_flow    (read_flow_s3),
+      .issue_head    (read_head_s3),
+      .issue_tail    (read_tail_s3),
+      .follow_addr   (follow_addr),
+      .follow_valid  (follow_valid),
+      .follow_next   (follow_next),
+      .follow_is_tail(follow_is_tail),
+      .pkt_end_valid (fbuf_pkt_end_valid_s3),
+      .pkt_end       (fbuf_pkt_end_s3),
+      .read_count    (fbuf_guard_read_count)
+  );
+
+  assign fbuf_egr_read_issue_s3 = read_issue_s3;
+
+  // check bytes sit above the data, byte k covers word k
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_encode
+    ro_secded_enc u_enc (
+        .data (ing_fbuf_write_s1.data[word*WORD_W+:WORD_W]),
+        .check(write_word_s1[DATA_W+word*ECC_W+:ECC_W])
+    );
+  end
+
+  assign write_word_s1[DATA_W-1:0] = ing_fbuf_write_s1.data;
+
+  // data banks
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign bank_write_s1[bank] = ing_fbuf_write_valid_s1 && (int'(write_bank_s1) == bank);
+    assign bank_read_s3[bank]  = read_issue_s3 && (int'(read_addr_s3[ADDR_W-1-:BANK_W]) == bank);
+
+    ro_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(RAM_W)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (bank_write_s1[bank] || bank_read_s3[bank]),
+        .we   (bank_write_s1[bank]),
+        .addr (bank_write_s1[bank] ? index_t'(write_addr_s1) : index_t'(read_addr_s3)),
+        .wdata(write_word_s1),
+        .rdata(bank_rdata_s4[bank])
+    );
+  end
+
+  // read pipeline
+  assign read_info_s3 = '{
+          addr: read_addr_s3,
+          flow : read_flow_s3,
+          head: read_head_s3,
+          tail: read_tail_s3,
+          stomp: mark_poison_s3 || mark_stomp_s3
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s4 <= 1'b0;
+    end else begin
+      read_valid_s4 <= read_issue_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue_s3) begin
+      read_info_s4 <= read_info_s3;
+    end
+  end
+
+  assign read_bank_s4 = read_info_s4.addr[ADDR_W-1-:BANK_W];
+  assign read_word_s4 = bank_rdata_s4[read_bank_s4];
+
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_decode
+    ro_secded_dec u_dec (
+        .data          (read_word_s4[word*WORD_W+:WORD_W]),
+        .check         (read_word_s4[DATA_W+word*ECC_W+:ECC_W]),
+        .corrected_data(corrected_data_s4[word*WORD_W+:WORD_W]),
+        .corrected     (word_corrected_s4[word]),
+        .uncorrectable (word_uncorrectable_s4[word])
+    );
+  end
+
+  assign ecc_corrected_s4 = read_valid_s4 && (|word_corrected_s4);
+  assign ecc_uncorrectable_s4 = read_valid_s4 && (|word_uncorrectable_s4);
+
+  assign flit_s4 = '{
+          data: corrected_data_s4,
+          flow : read_info_s4.flow,
+          head: read_info_s4.head,
+          tail: read_info_s4.tail,
+          stomp: read_info_s4.stomp || (|word_uncorrectable_s4)
+      };
+
+  // an uncorrectable word outranks a corrected one in the single report
+  always_comb begin
+    events_s4 = '0;
+    events_s4.ecc_corrected = ecc_corrected_s4;
+    events_s4.ecc_uncorrectable = ecc_uncorrectable_s4;
+    err_valid_s4 = ecc_corrected_s4 || ecc_uncorrectable_s4;
+    err_s4 = '{
+        err_type: ecc_uncorrectable_s4 ? ERR_ECC_UNCORRECTABLE : ERR_ECC_CORRECTED,
+        flow : read_info_s4.flow,
+        info: 16'(read_info_s4.addr)
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fbuf_egr_flit_valid_s5 <= 1'b0;
+      fbuf_guard_err_valid <= 1'b0;
+      fbuf_events <= '0;
+    end else begin
+      fbuf_egr_flit_valid_s5 <= read_valid_s4;
+      fbuf_guard_err_valid <= err_valid_s4;
+      fbuf_events <= events_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s4) begin
+      fbuf_egr_flit_s5 <= flit_s4;
+    end
+    if (err_valid_s4) begin
+      fbuf_guard_err <= err_s4;
+    end
+  end
+
+endmodule

@@ -1,0 +1,134 @@
+module ro_fbuf_alloc
+  import ro_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                write_valid,
+    input  logic                read_want_valid,
+    input  logic   [BANK_W-1:0] read_want_bank,
+    input  logic                free_valid,
+    input  addr_t               free_addr,
+    output addr_t               write_addr,
+    output logic   [BANK_W-1:0] write_bank,
+    output logic                read_blocked,
+    output count_t              free_count
+);
+
+  typedef logic [BANK_ADDR_W-1:0] index_t;
+
+  // binary tree over the bitmap, log2(BANK_DEPTH) mux levels
+  function automatic logic [BANK_ADDR_W:0] first_free(input logic [BANK_DEPTH-1:0] bitmap);
+    logic   [BANK_DEPTH-1:0] found;
+    index_t [BANK_DEPTH-1:0] index;
+    found = bitmap;
+    index = '0;
+    for (int level = 0; level < BANK_ADDR_W; level++) begin
+      for (int node = 0; node < (BANK_DEPTH >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | index_t'(1 << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map_q;
+  logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map_d;
+  index_t [NUM_BANKS-1:0] first_q;
+  index_t [NUM_BANKS-1:0] first_d;
+  logic [NUM_BANKS-1:0] first_valid_q;
+  logic [NUM_BANKS-1:0] first_valid_d;
+  logic [BANK_W-1:0] rotate_q;
+  logic [BANK_W-1:0] rotate_d;
+  count_t free_count_q;
+  count_t free_count_d;
+  logic map_en;
+
+  logic [NUM_BANKS-1:0] avoid_bank;
+  logic [NUM_BANKS-1:0] eligible_bank;
+  logic [BANK_W-1:0] picked_bank;
+  logic [BANK_W-1:0] candidate_bank;
+  logic [BANK_W-1:0] free_bank;
+  index_t free_index;
+
+  // bank choice
+  always_comb begin
+    avoid_bank = '0;
+    avoid_bank[read_want_bank] = read_want_valid;
+    eligible_bank = first_valid_q & ~avoid_bank;
+
+    picked_bank = rotate_q;
+    for (int offset = NUM_BANKS - 1; offset >= 0; offset--) begin
+      candidate_bank = rotate_q + offset[BANK_W-1:0];
+      if (eligible_bank[candidate_bank]) begin
+        picked_bank = candidate_bank;
+      end
+    end
+  end
+
+  // When every free entry sits in the bank the read engine wants, the write takes that bank and
+  // the read waits, because the ingress stage cannot stall.
+  assign write_bank = (eligible_bank == '0) ? read_want_bank : picked_bank;
+  assign read_blocked = write_valid && (eligible_bank == '0);
+  assign write_addr = {write_bank, first_q[write_bank]};
+  assign free_count = free_count_q;
+
+  assign free_bank = free_addr[ADDR_W-1-:BANK_W];
+  assign free_index = free_addr[BANK_ADDR_W-1:0];
+
+  // next first-free per bank
+  always_comb begin
+    logic [ BANK_ADDR_W:0] second;
+    logic [BANK_DEPTH-1:0] remaining;
+
+    free_map_d = free_map_q;
+    first_d = first_q;
+    first_valid_d = first_valid_q;
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      remaining = free_map_q[bank];
+      remaining[first_q[bank]] = 1'b0;
+      second = first_free(remaining);
+
+      if (write_valid && int'(write_bank) == bank) begin
+        free_map_d[bank][first_q[bank]] = 1'b0;
+        first_d[bank] = second[BANK_ADDR_W-1:0];
+        first_valid_d[bank] = second[BANK_ADDR_W];
+      end
+
+      if (free_valid && int'(free_bank) == bank) begin
+        free_map_d[bank][free_index] = 1'b1;
+        if (!first_valid_d[bank] || free_index < first_d[bank]) begin
+          first_d[bank] = free_index;
+          first_valid_d[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign map_en = write_valid || free_valid;
+  assign rotate_d = write_bank + 1'b1;
+  assign free_count_d = free_count_q - count_t'(write_valid) + count_t'(free_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_map_q <= '1;
+      first_q <= '0;
+      first_valid_q <= '1;
+      free_count_q <= count_t'(BUF_FLITS);
+    end else if (map_en) begin
+      free_map_q <= free_map_d;
+      first_q <= first_d;
+      first_valid_q <= first_valid_d;
+      free_count_q <= free_count_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+    end else if (write_valid) begin
+      rotate_q <= rotate_d;
+    end
+  end
+
+endmodule

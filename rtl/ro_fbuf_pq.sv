@@ -1,0 +1,190 @@
+module ro_fbuf_pq
+  import ro_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       append_valid,
+    input  pq_append_t append,
+    input  logic       pop_valid,
+    input  flow_t      pop_flow,
+    output grant_t     pop_head,
+    output logic       pop_last
+);
+
+  typedef struct packed {
+    addr_t addr;
+    logic  single;
+  } pkt_ref_t;
+
+  logic [NUM_FLOWS-1:0] empty_q;
+  logic [NUM_FLOWS-1:0] empty_d;
+  logic [NUM_FLOWS-1:0] one_q;
+  logic [NUM_FLOWS-1:0] one_d;
+  logic queue_en;
+
+  // head update of the last pop, finished one cycle later from the packet link
+  logic pending_valid_q;
+  logic pending_valid_d;
+  flow_t pending_flow_q;
+  flow_t pending_flow_d;
+  addr_t pending_addr_q;
+  addr_t pending_addr_d;
+
+  pkt_ref_t append_ref;
+  pkt_ref_t pending_next;
+  addr_t pending_tail;
+  logic pending_one;
+  addr_t append_tail;
+  pkt_ref_t stored_head;
+
+  logic append_empty;
+  logic append_one;
+  logic append_popped;
+  logic pop_empty;
+  logic pop_one;
+  logic pop_appended;
+  logic pop_pending;
+  pkt_ref_t pop_ref;
+
+  logic [1:0] head_write_en;
+  flow_t [1:0] head_write_flow;
+  logic [1:0][$bits(pkt_ref_t)-1:0] head_write_data;
+  flow_t [1:0] tail_read_flow;
+  addr_t [1:0] tail_read_addr;
+  logic tail_write_en;
+  logic link_write_en;
+
+  assign append_ref = '{addr: append.head_addr, single: append.single};
+
+  // per-flow head and single flag, write 0 finishes a pop, write 1 comes from this cycle's commands
+  ro_fbuf_array #(
+      .DEPTH (NUM_FLOWS),
+      .WIDTH ($bits(pkt_ref_t)),
+      .WRITES(2),
+      .READS (1)
+  ) u_head (
+      .clk       (clk),
+      .write_en  (head_write_en),
+      .write_addr(head_write_flow),
+      .write_data(head_write_data),
+      .read_addr (pop_flow),
+      .read_data (stored_head)
+  );
+
+  ro_fbuf_array #(
+      .DEPTH (NUM_FLOWS),
+      .WIDTH (ADDR_W),
+      .WRITES(1),
+      .READS (2)
+  ) u_tail (
+      .clk       (clk),
+      .write_en  (tail_write_en),
+      .write_addr(append.flow),
+      .write_data(append.head_addr),
+      .read_addr (tail_read_flow),
+      .read_data (tail_read_addr)
+  );
+
+  // next packet per head address
+  ro_fbuf_array #(
+      .DEPTH (BUF_FLITS),
+      .WIDTH ($bits(pkt_ref_t)),
+      .WRITES(1),
+      .READS (1)
+  ) u_pkt_link (
+      .clk       (clk),
+      .write_en  (link_write_en),
+      .write_addr(append_tail),
+      .write_data(append_ref),
+      .read_addr (pending_addr_q),
+      .read_data (pending_next)
+  );
+
+  assign tail_read_flow[0] = append.flow;
+  assign tail_read_flow[1] = pending_flow_q;
+  assign append_tail = tail_read_addr[0];
+  assign pending_tail = tail_read_addr[1];
+
+  assign pending_one = (pending_next.addr == pending_tail);
+
+  // queue state seen by this cycle's commands
+  assign append_empty = empty_q[append.flow];
+  assign append_one = (pending_valid_q && pending_flow_q == append.flow) ? pending_one
+                                                                         : one_q[append.flow];
+  assign append_popped = pop_valid && (pop_flow == append.flow);
+
+  assign pop_pending = pending_valid_q && (pending_flow_q == pop_flow);
+  assign pop_empty = empty_q[pop_flow];
+  assign pop_one = pop_pending ? pending_one : one_q[pop_flow];
+  assign pop_appended = append_valid && (append.flow == pop_flow);
+  assign pop_ref = pop_empty ? append_ref : (pop_pending ? pending_next : stored_head);
+
+  assign pop_head = '{flow : pop_flow, head_addr: pop_ref.addr, single: pop_ref.single};
+  assign pop_last = pop_empty || (pop_one && !pop_appended);
+
+  // append
+  assign tail_write_en = append_valid && !(append_empty && append_popped);
+  assign link_write_en = append_valid && !append_empty;
+
+  assign head_write_en[0] = pending_valid_q;
+  assign head_write_flow[0] = pending_flow_q;
+  assign head_write_data[0] = pending_next;
+
+  assign head_write_en[1] = append_valid &&
+                            ((append_empty && !append_popped) || (append_popped && append_one));
+  assign head_write_flow[1] = append.flow;
+  assign head_write_data[1] = append_ref;
+
+  always_comb begin
+    empty_d = empty_q;
+    one_d   = one_q;
+
+    if (pending_valid_q) begin
+      one_d[pending_flow_q] = pending_one;
+    end
+
+    if (append_valid) begin
+      if (append_empty) begin
+        empty_d[append.flow] = append_popped;
+        one_d[append.flow]   = !append_popped;
+      end else begin
+        one_d[append.flow] = append_popped && append_one;
+      end
+    end
+
+    if (pop_valid && !pop_appended && pop_one) begin
+      empty_d[pop_flow] = 1'b1;
+      one_d[pop_flow]   = 1'b0;
+    end
+  end
+
+  assign queue_en = append_valid || pop_valid || pending_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_q <= '1;
+      one_q   <= '0;
+    end else if (queue_en) begin
+      empty_q <= empty_d;
+      one_q   <= one_d;
+    end
+  end
+
+  // a pop that leaves more than one packet needs the packet link of the popped head
+  assign pending_valid_d = pop_valid && !pop_empty && !pop_one;
+  assign pending_flow_d  = pop_flow;
+  assign pending_addr_d  = pop_ref.addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+      pending_flow_q  <= '0;
+      pending_addr_q  <= '0;
+    end else begin
+      pending_valid_q <= pending_valid_d;
+      pending_flow_q  <= pending_flow_d;
+      pending_addr_q  <= pending_addr_d;
+    end
+  end
+
+endmodule
