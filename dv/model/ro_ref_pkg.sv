@@ -1,0 +1,1731 @@
+/* verilator lint_off DECLFILENAME */
+// the package holds the model's classes together with it
+/* verilator lint_off UNUSEDSIGNAL */
+// every check takes the whole port sample and reads only its own fields
+package ro_ref_pkg;
+  import ro_pkg::*;
+  import ro_sample_pkg::*;
+
+  localparam int TAIL_READ_LEAD = 3;
+  localparam int SELECT_TO_LINK = 4;
+  localparam int CUT_THROUGH_MIN = 5;
+  localparam int IDLE_LATENCY = 6;
+  localparam int CREDIT_LOOP = 5;
+  localparam int RESET_HOLD = 2;
+  localparam int QUIET_CYCLES = 8;
+  localparam int EVENT_WINDOW = 8;
+  localparam int MAX_BRANCHES = 8;
+  localparam int MAX_PRINTED_ERRORS = 200;
+  localparam int CRC_MSG_W = DATA_W + FLOW_W + 3 + SEQ_W;
+  localparam int ACK_MSG_W = 1 + SEQ_W;
+  localparam logic [31:0] ID_VALUE = 32'h524F_0100;
+  localparam int NEVER = -(1 << 30);
+
+  // counter indices
+  localparam int CNT_FLIT_IN = 0;
+  localparam int CNT_PKT_IN = 1;
+  localparam int CNT_FLIT_SENT = 2;
+  localparam int CNT_PKT_SENT = 3;
+  localparam int CNT_STOMP_SENT = 4;
+  localparam int CNT_DISCARD_XOFF = 5;
+  localparam int CNT_DISCARD_HEADLESS = 6;
+  localparam int CNT_DISCARD_NOSPACE = 8;
+  localparam int CNT_PARITY_ERROR = 9;
+  localparam int CNT_OVERLENGTH = 10;
+  localparam int CNT_MISSING_TAIL = 11;
+  localparam int CNT_ECC_CORRECTED = 12;
+  localparam int CNT_ECC_UNCORRECTABLE = 13;
+  localparam int CNT_FLOWTAB_PARITY = 14;
+  localparam int CNT_STALL_TIMEOUT = 15;
+  localparam int CNT_NAK = 17;
+  localparam int CNT_ACK_DAMAGED = 18;
+  localparam int CNT_REPLAY_TIMEOUT = 19;
+
+  function automatic string counter_name(int index);
+    string names[NUM_COUNTERS] = '{
+        "flit_in",
+        "pkt_in",
+        "flit_sent",
+        "pkt_sent",
+        "stomp_sent",
+        "discard_xoff",
+        "discard_headless",
+        "discard_quarantine",
+        "discard_nospace",
+        "parity_error",
+        "overlength",
+        "missing_tail",
+        "ecc_corrected",
+        "ecc_uncorrectable",
+        "flowtab_parity",
+        "stall_timeout",
+        "replay",
+        "nak",
+        "ack_damaged",
+        "replay_timeout"
+    };
+    return names[index];
+  endfunction
+
+  // register offsets
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_FLOW_CAP = 16'h0020;
+  localparam logic [15:0] REG_MAX_PKT_LEN = 16'h0024;
+  localparam logic [15:0] REG_STALL_LIMIT = 16'h0028;
+  localparam logic [15:0] REG_REPLAY_TIMEOUT = 16'h002C;
+  localparam logic [15:0] REG_SCRUB_INTERVAL = 16'h0030;
+  localparam logic [15:0] REG_NAK_LIMIT = 16'h0034;
+  localparam logic [15:0] REG_ERRLOG_ENTRY = 16'h0040;
+  localparam logic [15:0] REG_ERRLOG_POP = 16'h0044;
+  localparam logic [15:0] REG_ERRLOG_CTRL = 16'h0048;
+  localparam int COUNTER_BASE = 'h0100;
+  localparam int QUANTUM_BASE = 'h1000;
+
+  // irq bits that follow from port events alone
+  localparam logic [NUM_IRQ-1:0] IRQ_PREDICTED = NUM_IRQ'(
+      (1 << IRQ_INGRESS) | (1 << IRQ_STALL) | (1 << IRQ_LINK) | (1 << IRQ_FATAL));
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    bit head;
+    bit tail;
+    bit stomp;
+    bit added;
+    int xfer_cycle;
+  } ref_flit_t;
+
+  typedef struct {
+    int cycle;
+    int value;
+  } quantum_write_t;
+
+  typedef struct {
+    int cycle;
+    int flow;
+    int stored;
+    int unstored;
+  } count_event_t;
+
+  typedef struct {
+    int cycle;
+    logic [NUM_FLOWS-1:0] xoff;
+  } xoff_record_t;
+
+  typedef struct {
+    int cycle;
+    int credits;
+    int acks;
+  } return_record_t;
+
+  function automatic logic [CRC_W-1:0] link_crc(link_flit_t flit);
+    logic [CRC_MSG_W-1:0] message;
+    logic [CRC_W-1:0] crc;
+    logic feedback;
+    message = {flit.data, flit.flow, flit.head, flit.tail, flit.stomp, flit.seq};
+    crc = '1;
+    for (int b = CRC_MSG_W - 1; b >= 0; b--) begin
+      feedback = crc[31] ^ message[b];
+      crc = {crc[30:0], 1'b0} ^ (feedback ? 32'h1EDC_6F41 : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [ACK_CHECK_W-1:0] ack_check(logic nak, seq_t seq);
+    logic [ACK_MSG_W-1:0] message;
+    logic [ACK_CHECK_W-1:0] crc;
+    logic feedback;
+    message = {nak, seq};
+    crc = '0;
+    for (int b = ACK_MSG_W - 1; b >= 0; b--) begin
+      feedback = crc[7] ^ message[b];
+      crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+    end
+    return crc;
+  endfunction
+
+  class ro_ref_packet;
+    int id;
+    int flow;
+    int head_cycle;
+    int arrival_cycle;
+    int link_head_cycle;
+    bit complete;
+    bit started;
+    bit timed;
+    bit uncertain;
+    int sent;
+    ref_flit_t flits[$];
+
+    function new(int packet_id, int packet_flow, int transfer_cycle);
+      id = packet_id;
+      flow = packet_flow;
+      head_cycle = transfer_cycle;
+      arrival_cycle = transfer_cycle + 2;
+      this.link_head_cycle = -1;
+      this.complete = 0;
+      this.started = 0;
+      this.timed = 0;
+      this.uncertain = 0;
+      this.sent = 0;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "packet %0d (flow %0d, head at %0d, %0d flits%s)",
+          id,
+          flow,
+          head_cycle,
+          flits.size(),
+          complete ? "" : ", open"
+      );
+    endfunction
+  endclass
+
+  // One EBRR state. Several are kept side by side while an order-free quantum write
+  // leaves two outcomes open, and the link stream decides between them.
+  class ro_ref_sched;
+    int round;
+    int credit[NUM_FLOWS];
+    int phi[NUM_FLOWS];
+    int eligible[NUM_FLOWS];
+    bit stale[NUM_FLOWS];
+    flow_state_e state[NUM_FLOWS];
+    ro_ref_packet backlog[NUM_FLOWS][$];
+    int lists[NUM_LISTS][$];
+    ro_ref_packet active;
+    ro_ref_packet selected[$];
+    int select_cycle[$];
+    bit hold_round;
+    string origin;
+
+    function new();
+      hold_round = 1;
+      origin = "base";
+      clear();
+    endfunction
+
+    function void clear();
+      round = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        credit[f] = 0;
+        phi[f] = QUANTUM_RESET;
+        eligible[f] = 0;
+        stale[f] = 1;
+        state[f] = FLOW_IDLE;
+        backlog[f].delete();
+      end
+      for (int k = 0; k < NUM_LISTS; k++) lists[k].delete();
+      active = null;
+      selected.delete();
+      select_cycle.delete();
+    endfunction
+
+    function ro_ref_sched copy();
+      ro_ref_sched other = new();
+      other.round = round;
+      other.credit = credit;
+      other.phi = phi;
+      other.eligible = eligible;
+      other.stale = stale;
+      other.state = state;
+      for (int f = 0; f < NUM_FLOWS; f++) other.backlog[f] = backlog[f];
+      for (int k = 0; k < NUM_LISTS; k++) other.lists[k] = lists[k];
+      other.active = active;
+      other.selected = selected;
+      other.select_cycle = select_cycle;
+      other.hold_round = hold_round;
+      other.origin = origin;
+      return other;
+    endfunction
+
+    function bit same_as(ro_ref_sched other);
+      if (round != other.round || active != other.active) return 0;
+      if (selected.size() != other.selected.size()) return 0;
+      for (int k = 0; k < NUM_LISTS; k++) begin
+        if (lists[k].size() != other.lists[k].size()) return 0;
+        for (int n = 0; n < lists[k].size(); n++) if (lists[k][n] != other.lists[k][n]) return 0;
+      end
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (state[f] != other.state[f] || stale[f] != other.stale[f]) return 0;
+        if (state[f] == FLOW_IDLE && backlog[f].size() == 0 && stale[f]) continue;
+        if (credit[f] != other.credit[f] || phi[f] != other.phi[f]) return 0;
+        if (eligible[f] != other.eligible[f]) return 0;
+      end
+      return 1;
+    endfunction
+
+    function int list_of(int flow);
+      return int'(eligible[flow] % NUM_LISTS);
+    endfunction
+
+    function bit is_fresh(int flow);
+      return stale[flow] || (round > eligible[flow]);
+    endfunction
+
+    // step 1
+    function void arrive(ro_ref_packet packet, int quantum);
+      int f = packet.flow;
+      backlog[f].push_back(packet);
+      if (state[f] != FLOW_IDLE) return;
+      phi[f] = quantum;
+      if (is_fresh(f)) begin
+        credit[f]   = quantum;
+        eligible[f] = round;
+      end else if (credit[f] > quantum) begin
+        credit[f] = quantum;
+      end
+      stale[f] = 0;
+      lists[list_of(f)].push_back(f);
+      state[f] = FLOW_QUEUED;
+    endfunction
+
+    // step 2
+    function void charge(int flits);
+      int f = active.flow;
+      int rounds;
+      credit[f] -= flits;
+      if (credit[f] <= 0) begin
+        rounds = 1 + (-credit[f]) / phi[f];
+        eligible[f] = round + rounds;
+        credit[f] += rounds * phi[f];
+      end else begin
+        eligible[f] = round;
+      end
+      stale[f] = 0;
+      if (backlog[f].size() != 0) begin
+        lists[list_of(f)].push_back(f);
+        state[f] = FLOW_QUEUED;
+      end else begin
+        state[f] = FLOW_IDLE;
+      end
+      active = null;
+    endfunction
+
+    // step 3
+    function void new_round();
+      if (lists[round%NUM_LISTS].size() != 0) return;
+      if (hold_round && active != null) return;
+      for (int d = 1; d < NUM_LISTS; d++) begin
+        if (lists[(round+d)%NUM_LISTS].size() != 0) begin
+          round += d;
+          return;
+        end
+      end
+    endfunction
+
+    // step 4
+    function ro_ref_packet select(int cycle);
+      int f;
+      int current = int'(round % NUM_LISTS);
+      if (active != null || lists[current].size() == 0) return null;
+      f = lists[current].pop_front();
+      active = backlog[f].pop_front();
+      state[f] = FLOW_IN_SERVICE;
+      selected.push_back(active);
+      select_cycle.push_back(cycle);
+      return active;
+    endfunction
+
+    // resynchronization after a mismatch
+    function void unselect(ro_ref_packet packet);
+      int f = packet.flow;
+      foreach (selected[k]) begin
+        if (selected[k] == packet) begin
+          selected.delete(k);
+          select_cycle.delete(k);
+          break;
+        end
+      end
+      backlog[f].push_front(packet);
+      state[f] = FLOW_QUEUED;
+      lists[list_of(f)].push_front(f);
+      if (active == packet) active = null;
+    endfunction
+
+    function void force_select(ro_ref_packet packet);
+      int f = packet.flow;
+      for (int k = 0; k < backlog[f].size(); k++) begin
+        if (backlog[f][k] == packet) begin
+          backlog[f].delete(k);
+          break;
+        end
+      end
+      if (state[f] == FLOW_QUEUED) begin
+        for (int k = 0; k < lists[list_of(f)].size(); k++) begin
+          if (lists[list_of(f)][k] == f) begin
+            lists[list_of(f)].delete(k);
+            break;
+          end
+        end
+      end
+      state[f] = FLOW_IN_SERVICE;
+      active   = packet;
+    endfunction
+
+    function string show_lists();
+      string text = "";
+      for (int d = 0; d < NUM_LISTS; d++) begin
+        int k = int'((round + d) % NUM_LISTS);
+        text = {text, $sformatf(" L%0d[", k)};
+        for (int n = 0; n < lists[k].size(); n++) begin
+          if (n == 6) begin
+            text = {text, $sformatf(" +%0d", lists[k].size() - 6)};
+            break;
+          end
+          text = {text, $sformatf("%s%0d", n == 0 ? "" : " ", lists[k][n])};
+        end
+        text = {text, "]"};
+      end
+      return text;
+    endfunction
+
+    function string show_flow(int flow);
+      return $sformatf(
+          "flow %0d %s C=%0d phi=%0d EC=%0d stale=%0d backlog=%0d",
+          flow,
+          state[flow].name(),
+          credit[flow],
+          phi[flow],
+          eligible[flow],
+          stale[flow],
+          backlog[flow].size()
+      );
+    endfunction
+  endclass
+
+  class ro_ref_model;
+    int verbose;
+    int now;
+    int errors;
+    int warnings;
+
+    // reset
+    bit in_reset;
+    int reset_hold;
+    int resets;
+    int reset_cycle;
+
+    // crossbar
+    bit previous_valid;
+    bit previous_transfer;
+    int present_cycle;
+    bit present_xoff;
+    xoff_record_t xoff_history[$];
+    ro_ref_packet open_packet;
+    bit discard_rest;
+    bit headless_run;
+    int packet_flits;
+    int next_id;
+
+    // packets
+    ro_ref_packet waiting[NUM_FLOWS][$];
+    ro_ref_packet arrivals[int];
+    ro_ref_packet pending_nospace[$];
+    int nospace_used[$];
+    int stored_total;
+    int link_total;
+    int link_history[int];
+    int unsent_by_cycle[int];
+    int outstanding_packets;
+    int accepted_packets;
+    int sent_packets;
+    int lost_packets;
+    int discarded_packets;
+    int uncertain_admissions;
+
+    // scheduler
+    ro_ref_sched branches[$];
+    int sched_next;
+    ro_ref_packet charges[int];
+    int charge_flits[int];
+    bit hold_round;
+    int branch_splits;
+
+    // link
+    ro_ref_packet link_packet;
+    seq_t next_seq;
+    int credits;
+    int sent_total;
+    int acked_total;
+    return_record_t returns[$];
+
+    // registers
+    bit ctrl_hold;
+    logic [NUM_IRQ-1:0] irq_enable;
+    int flow_cap;
+    int max_pkt_len;
+    logic [15:0] stall_limit;
+    logic [15:0] replay_timeout;
+    logic [15:0] scrub_interval;
+    logic [7:0] nak_limit;
+    int quantum_reg[NUM_FLOWS];
+    int quantum_base[NUM_FLOWS];
+    quantum_write_t quantum_writes[NUM_FLOWS][$];
+    int cap_write_cycle;
+    int irq_write_cycle;
+
+    // counters and interrupt status
+    int counter_low[NUM_COUNTERS];
+    int counter_high[NUM_COUNTERS];
+    int counter_clear[NUM_COUNTERS];
+    int counter_recent[NUM_COUNTERS][$];
+    bit irq_low[NUM_IRQ];
+    bit irq_high[NUM_IRQ];
+    int irq_clear[NUM_IRQ];
+    int irq_recent[NUM_IRQ][$];
+    int last_activity;
+    int counter_compares;
+    int counter_skips;
+
+    // xoff bookkeeping
+    int flow_stored[NUM_FLOWS];
+    int flow_unstored[NUM_FLOWS];
+    int flow_busy[int];
+    count_event_t count_events[$];
+
+    // measurements
+    int latency_worst;
+    int latency_samples;
+    int util_cycles;
+    int util_busy;
+    bit grfb_restricted;
+    bit grfb_allowed[int];
+    int grfb_list[$];
+    bit grfb_tracked[int];
+    int traffic_phi[int];
+    int flow_sent[int];
+    int flow_backlog[int];
+    real grfb_low[int];
+    real grfb_best[int];
+
+    function new();
+      verbose = 0;
+      now = 0;
+      errors = 0;
+      warnings = 0;
+      resets = 0;
+      hold_round = 1;
+      previous_valid = 0;
+      previous_transfer = 0;
+      present_cycle = NEVER;
+      present_xoff = 0;
+      next_id = 0;
+      accepted_packets = 0;
+      sent_packets = 0;
+      lost_packets = 0;
+      discarded_packets = 0;
+      uncertain_admissions = 0;
+      branch_splits = 0;
+      latency_worst = -1;
+      latency_samples = 0;
+      util_cycles = 0;
+      util_busy = 0;
+      grfb_restricted = 0;
+      counter_compares = 0;
+      counter_skips = 0;
+      reset_cycle = NEVER;
+      in_reset = 0;
+      reset_hold = 0;
+      clear_state();
+    endfunction
+
+    function void set_verbose(int level);
+      verbose = level;
+    endfunction
+
+    // The default holds RC while a packet is in service, as Figure 3 of the paper does.
+    // Clearing it applies the new-round step in every cycle.
+    function void set_round_hold(bit hold);
+      hold_round = hold;
+      foreach (branches[b]) branches[b].hold_round = hold;
+    endfunction
+
+    function int unsigned error_count();
+      return errors;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= MAX_PRINTED_ERRORS) $display("ro_ref_model ERROR cycle %0d: %s", now, text);
+      if (errors == MAX_PRINTED_ERRORS) $display("ro_ref_model: further errors are counted only");
+    endfunction
+
+    function void note(int level, string text);
+      if (verbose >= level) $display("ro_ref_model cycle %0d: %s", now, text);
+    endfunction
+
+    function void clear_state();
+      ro_ref_sched first;
+      open_packet  = null;
+      discard_rest = 0;
+      headless_run = 0;
+      packet_flits = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        waiting[f].delete();
+        flow_stored[f]   = 0;
+        flow_unstored[f] = 0;
+        quantum_reg[f]   = QUANTUM_RESET;
+        quantum_base[f]  = QUANTUM_RESET;
+        quantum_writes[f].delete();
+      end
+      arrivals.delete();
+      pending_nospace.delete();
+      nospace_used.delete();
+      stored_total = 0;
+      link_total   = 0;
+      link_history.delete();
+      unsent_by_cycle.delete();
+      outstanding_packets = 0;
+      branches.delete();
+      first = new();
+      first.hold_round = hold_round;
+      branches.push_back(first);
+      sched_next = now + 1;
+      charges.delete();
+      charge_flits.delete();
+      link_packet = null;
+      next_seq = '0;
+      credits = LINK_CREDITS;
+      sent_total = 0;
+      acked_total = 0;
+      returns.delete();
+      ctrl_hold = 0;
+      irq_enable = '0;
+      flow_cap = FLOW_CAP_RESET;
+      max_pkt_len = MAX_PKT_LEN;
+      stall_limit = 16'(STALL_LIMIT_RESET);
+      replay_timeout = 16'(REPLAY_TIMEOUT_RESET);
+      scrub_interval = 16'(SCRUB_INTERVAL_RESET);
+      nak_limit = 8'(NAK_LIMIT_RESET);
+      cap_write_cycle = NEVER;
+      irq_write_cycle = NEVER;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counter_low[i]   = 0;
+        counter_high[i]  = 0;
+        counter_clear[i] = NEVER;
+        counter_recent[i].delete();
+      end
+      for (int i = 0; i < NUM_IRQ; i++) begin
+        irq_low[i]   = 0;
+        irq_high[i]  = 0;
+        irq_clear[i] = NEVER;
+        irq_recent[i].delete();
+      end
+      last_activity = now;
+      flow_busy.delete();
+      count_events.delete();
+      foreach (flow_backlog[f]) flow_backlog[f] = 0;
+    endfunction
+
+    // per-cycle entry
+    function void sample (longint unsigned cycle, tm_sample_t s);
+      now = int'(cycle);
+      track_presentation(s);
+
+      if (!s.rst_n) begin
+        if (!in_reset) begin
+          resets++;
+          note(1, "reset");
+          drop_for_reset();
+        end
+        in_reset = 1;
+        reset_hold = RESET_HOLD;
+        reset_cycle = now;
+        check_quiet_outputs(s, "in reset");
+        return;
+      end
+      in_reset = 0;
+      if (reset_hold > 0) begin
+        reset_hold--;
+        check_quiet_outputs(s, "after reset");
+        sched_next = now + 1;
+        return;
+      end
+
+      if (s.apb_done) observe_apb(s);
+      if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
+      check_link(s);
+      link_history[now] = link_total;
+      observe_returns(s);
+      decide_nospace();
+      start_backlog();
+      while (sched_next <= now - TAIL_READ_LEAD) begin
+        schedule(sched_next);
+        sched_next++;
+      end
+      check_xoff(now - TAIL_READ_LEAD);
+      measure_utilization(s);
+      if (s.xbar_valid && s.xbar_ready || s.link_valid || s.ack_valid) last_activity = now;
+      check_irq(s);
+      prune();
+    endfunction
+
+    function void drop_for_reset();
+      int lost = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) lost += waiting[f].size();
+      lost += pending_nospace.size();
+      lost_packets += lost;
+      if (lost != 0) note(1, $sformatf("reset drops %0d accepted packets", lost));
+      clear_state();
+    endfunction
+
+    function void check_quiet_outputs(tm_sample_t s, string when);
+      if (s.xbar_ready) fail($sformatf("xbar_ready high %s", when));
+      if (s.link_valid) fail($sformatf("link_valid high %s", when));
+      if (s.xbar_xoff != '0) fail($sformatf("xbar_xoff not zero %s", when));
+      if (s.irq) fail($sformatf("irq high %s", when));
+      if (s.apb_done) fail($sformatf("APB access completed %s", when));
+    endfunction
+
+    // crossbar
+    function void track_presentation(tm_sample_t s);
+      xoff_record_t record;
+      record.cycle = now;
+      record.xoff  = s.xbar_xoff;
+      xoff_history.push_back(record);
+      while (xoff_history.size() > 8) void'(xoff_history.pop_front());
+      if (s.xbar_valid && (!previous_valid || previous_transfer)) begin
+        present_cycle = now;
+        present_xoff  = s.xbar_flit.head && xoff_held(int'(s.xbar_flit.flow), now);
+      end
+      previous_valid = s.xbar_valid;
+      previous_transfer = s.xbar_valid && s.xbar_ready;
+    endfunction
+
+    function bit xoff_held(int flow, int cycle);
+      int seen = 0;
+      foreach (xoff_history[k]) begin
+        if (xoff_history[k].cycle >= cycle - XOFF_LAG && xoff_history[k].cycle <= cycle) begin
+          if (!xoff_history[k].xoff[flow]) return 0;
+          seen++;
+        end
+      end
+      return seen == XOFF_LAG + 1;
+    endfunction
+
+    function bit parity_bad(xbar_flit_t flit);
+      for (int w = 0; w < NUM_WORDS; w++) begin
+        if ((^flit.data[w*WORD_W+:WORD_W]) ^ flit.parity[w]) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void take_flit(xbar_flit_t flit);
+      int flow = int'(flit.flow);
+      ref_flit_t stored;
+      bit added_tail = 0;
+
+      stored.data = flit.data;
+      stored.head = flit.head;
+      stored.tail = flit.tail;
+      stored.stomp = 0;
+      stored.added = 0;
+      stored.xfer_cycle = now;
+
+      if (flit.head) begin
+        headless_run = 0;
+
+        // missing tail
+        if (open_packet != null) begin
+          ref_flit_t closing;
+          closing.data = '0;
+          closing.head = 0;
+          closing.tail = 1;
+          closing.stomp = 1;
+          closing.added = 1;
+          closing.xfer_cycle = now;
+          note(1, $sformatf("missing tail closes %s", open_packet.describe()));
+          count_event(CNT_MISSING_TAIL, now);
+          store_flit(open_packet, closing);
+          added_tail = 1;
+        end else if (discard_rest) begin
+          note(1, "head ends the discard of the previous packet");
+        end
+        discard_rest = 0;
+        packet_flits = 1;
+
+        // xoff discard
+        if (present_xoff && present_cycle != NEVER) begin
+          note(1, $sformatf(
+               "head of flow %0d discarded by xoff (presented at %0d)", flow, present_cycle));
+          count_event(CNT_DISCARD_XOFF, now);
+          discarded_packets++;
+          discard_rest = !flit.tail;
+          return;
+        end
+
+        open_packet = new(next_id++, flow, now);
+        if (added_tail) begin
+          open_packet.uncertain = 1;
+          pending_nospace.push_back(open_packet);
+          nospace_used.push_back(stored_total);
+        end else begin
+          accept(open_packet);
+        end
+      end else if (discard_rest) begin
+        packet_flits++;
+        if (flit.tail) discard_rest = 0;
+        return;
+      end else if (open_packet == null) begin
+        count_event(CNT_DISCARD_HEADLESS, now);
+        if (!headless_run) note(1, "head-less flits discarded");
+        headless_run = 1;
+        return;
+      end else begin
+        packet_flits++;
+      end
+
+      // parity and over-length
+      if (parity_bad(flit)) begin
+        stored.stomp = 1;
+        count_event(CNT_PARITY_ERROR, now);
+        note(1, $sformatf("parity error on flit %0d of %s", packet_flits, open_packet.describe()));
+      end
+      if (!flit.tail && packet_flits >= max_pkt_len) begin
+        stored.tail  = 1;
+        stored.stomp = 1;
+        count_event(CNT_OVERLENGTH, now);
+        note(1, $sformatf("over-length cut at flit %0d of %s", packet_flits, open_packet.describe()
+             ));
+        discard_rest = 1;
+      end
+      store_flit(open_packet, stored);
+    endfunction
+
+    function void accept(ro_ref_packet packet);
+      accepted_packets++;
+      outstanding_packets++;
+      waiting[packet.flow].push_back(packet);
+      arrivals[packet.arrival_cycle] = packet;
+      if (outstanding_packets == 1 && credit_view(
+              packet.head_cycle
+          ) > 0 && window_view(
+              packet.head_cycle
+          ) > 0)
+        packet.timed = 1;
+      if (!traffic_phi.exists(packet.flow)) begin
+        traffic_phi[packet.flow] = quantum_reg[packet.flow];
+        flow_sent[packet.flow] = 0;
+        flow_backlog[packet.flow] = 0;
+        if (!grfb_restricted || grfb_allowed.exists(packet.flow)) grfb_add(packet.flow);
+      end
+      note(2, $sformatf("accepted %s", packet.describe()));
+    endfunction
+
+    function void store_flit(ro_ref_packet packet, ref_flit_t flit);
+      packet.flits.push_back(flit);
+      if (flit.tail) begin
+        packet.complete = 1;
+        if (packet == open_packet) open_packet = null;
+      end
+      if (!packet.uncertain) book_flit(packet, flit);
+    endfunction
+
+    function void book_flit(ro_ref_packet packet, ref_flit_t flit);
+      stored_total++;
+      count_event(CNT_FLIT_IN, flit.xfer_cycle);
+      if (unsent_by_cycle.exists(flit.xfer_cycle)) unsent_by_cycle[flit.xfer_cycle]++;
+      else unsent_by_cycle[flit.xfer_cycle] = 1;
+      if (flit.tail) begin
+        count_event(CNT_PKT_IN, flit.xfer_cycle);
+        count_store(packet.flow, packet.flits.size(), flit.xfer_cycle);
+      end
+    endfunction
+
+    // A head that follows a missing tail needs room for a whole packet. Entries are taken
+    // as freed when read (link cycle - 3), and the read of the two cycles around the check
+    // may fall either side, so a head within that margin is accepted and flagged.
+    function void decide_nospace();
+      while (pending_nospace.size() != 0 && pending_nospace[0].head_cycle <= now - 4) begin
+        ro_ref_packet packet = pending_nospace.pop_front();
+        int used = nospace_used.pop_front();
+        int t = packet.head_cycle;
+        int free_low = BUF_FLITS - int'(used - reads_until(t - 2));
+        int free_high = BUF_FLITS - int'(used - reads_until(t + 1));
+        if (free_high < MAX_PKT_LEN) begin
+          note(1, $sformatf(
+               "head of flow %0d at %0d discarded for space (%0d free)", packet.flow, t, free_high
+               ));
+          count_event(CNT_DISCARD_NOSPACE, t);
+          discarded_packets++;
+          if (open_packet == packet) begin
+            open_packet  = null;
+            discard_rest = 1;
+          end
+          continue;
+        end
+        if (free_low < MAX_PKT_LEN) begin
+          uncertain_admissions++;
+          warnings++;
+          note(0, $sformatf(
+               "warning: head of flow %0d at %0d taken with %0d to %0d free entries",
+               packet.flow,
+               t,
+               free_low,
+               free_high
+               ));
+          counter_high[CNT_DISCARD_NOSPACE]++;
+        end
+        packet.uncertain = 0;
+        foreach (packet.flits[k]) book_flit(packet, packet.flits[k]);
+        accept(packet);
+        if (!flow_backlog.exists(packet.flow)) flow_backlog[packet.flow] = 0;
+        flow_backlog[packet.flow]++;
+        if (flow_backlog[packet.flow] == 1) grfb_start(packet.flow);
+      end
+    endfunction
+
+    function int reads_until(int cycle);
+      int link_cycle = cycle + TAIL_READ_LEAD;
+      int oldest;
+      if (link_cycle >= now) return link_total;
+      if (link_history.exists(link_cycle)) return link_history[link_cycle];
+      void'(link_history.first(oldest));
+      return link_history[oldest];
+    endfunction
+
+    // link
+    function void check_link(tm_sample_t s);
+      link_flit_t flit = s.link_flit;
+      ref_flit_t expected;
+      int flow;
+
+      if (!s.link_valid) begin
+        if (flit != '0) fail($sformatf("link fields not zero while link_valid is low: %h", flit));
+        return;
+      end
+      flow = int'(flit.flow);
+
+      // credits, window, sequence and CRC
+      if (credits <= 0) fail("flit sent with no link credit");
+      if (sent_total - acked_total >= REPLAY_DEPTH)
+        fail($sformatf("flit sent with %0d flits unacknowledged", sent_total - acked_total));
+      credits--;
+      sent_total++;
+      if (flit.seq != next_seq) fail($sformatf("seq %0d, expected %0d", flit.seq, next_seq));
+      next_seq = flit.seq + 1'b1;
+      if (flit.crc != link_crc(flit))
+        fail($sformatf("crc %h, expected %h (seq %0d)", flit.crc, link_crc(flit), flit.seq));
+      link_total++;
+      count_event(CNT_FLIT_SENT, now);
+      if (flit.tail) count_event(CNT_PKT_SENT, now);
+      if (flit.tail && flit.stomp) count_event(CNT_STOMP_SENT, now);
+      grfb_flit(flow);
+      note(2, $sformatf(
+           "link flow %0d head %0d tail %0d stomp %0d seq %0d",
+           flow,
+           flit.head,
+           flit.tail,
+           flit.stomp,
+           flit.seq
+           ));
+
+      // packet framing
+      if (flit.head) begin
+        if (link_packet != null) begin
+          fail($sformatf("head of flow %0d before the tail of %s", flow, link_packet.describe()));
+          end_link_packet(link_packet, 0);
+        end
+        link_packet = match_head(flow);
+        if (link_packet == null) return;
+      end else if (link_packet == null) begin
+        fail($sformatf("flit of flow %0d outside a packet", flow));
+        return;
+      end
+
+      // flit content
+      if (link_packet.sent >= link_packet.flits.size()) begin
+        fail($sformatf(
+             "flit %0d of %s sent before it arrived or beyond its end",
+             link_packet.sent,
+             link_packet.describe()
+             ));
+        link_packet.sent++;
+        if (flit.tail) end_link_packet(link_packet, 1);
+        return;
+      end
+      expected = link_packet.flits[link_packet.sent];
+      if (flow != link_packet.flow)
+        fail($sformatf("flow %0d on flit %0d of %s", flow, link_packet.sent, link_packet.describe()
+             ));
+      if (flit.head != expected.head || flit.tail != expected.tail || flit.stomp != expected.stomp)
+        fail($sformatf(
+             "flit %0d of %s: head/tail/stomp %0d%0d%0d, expected %0d%0d%0d",
+             link_packet.sent,
+             link_packet.describe(),
+             flit.head,
+             flit.tail,
+             flit.stomp,
+             expected.head,
+             expected.tail,
+             expected.stomp
+             ));
+      if (flit.data != expected.data)
+        fail($sformatf(
+             "flit %0d of %s: data %h, expected %h",
+             link_packet.sent,
+             link_packet.describe(),
+             flit.data,
+             expected.data
+             ));
+      if (!expected.added && now < expected.xfer_cycle + CUT_THROUGH_MIN)
+        fail($sformatf(
+             "flit %0d of %s left at %0d, transferred at %0d",
+             link_packet.sent,
+             link_packet.describe(),
+             now,
+             expected.xfer_cycle
+             ));
+      if (unsent_by_cycle.exists(expected.xfer_cycle)) begin
+        unsent_by_cycle[expected.xfer_cycle]--;
+        if (unsent_by_cycle[expected.xfer_cycle] <= 0) unsent_by_cycle.delete(expected.xfer_cycle);
+      end
+      link_packet.sent++;
+      if (flit.tail) end_link_packet(link_packet, 1);
+    endfunction
+
+    // Match a link head against every open scheduler state and keep those that agree.
+    function ro_ref_packet match_head(int flow);
+      ro_ref_sched kept[$];
+      ro_ref_packet packet;
+      int selected_at;
+      ro_ref_sched first = branches[0];
+
+      foreach (branches[b]) begin
+        if (branches[b].selected.size() != 0 && branches[b].selected[0].flow == flow)
+          kept.push_back(branches[b]);
+      end
+
+      if (kept.size() != 0) begin
+        if (kept.size() != branches.size())
+          note(1, $sformatf(
+               "link head of flow %0d keeps %0d of %0d scheduler states",
+               flow,
+               kept.size(),
+               branches.size()
+               ));
+        branches = kept;
+        packet = branches[0].selected[0];
+        selected_at = branches[0].select_cycle[0];
+        foreach (branches[b]) begin
+          void'(branches[b].selected.pop_front());
+          void'(branches[b].select_cycle.pop_front());
+        end
+        if (now < selected_at + SELECT_TO_LINK)
+          fail($sformatf(
+               "head of %s on the link %0d cycles after its selection",
+               packet.describe(),
+               now - selected_at
+               ));
+      end else begin
+        if (first.selected.size() != 0)
+          fail($sformatf(
+               "scheduling: seen flow %0d, expected flow %0d (selected at %0d); RC=%0d lists:%s; %s; %s",
+               flow,
+               first.selected[0].flow,
+               first.select_cycle[0],
+               first.round,
+               first.show_lists(),
+               first.show_flow(
+                   first.selected[0].flow
+               ),
+               first.show_flow(
+                   flow
+               )
+               ));
+        else
+          fail($sformatf(
+               "scheduling: seen flow %0d, expected no packet; RC=%0d lists:%s; %s",
+               flow,
+               first.round,
+               first.show_lists(),
+               first.show_flow(
+                   flow
+               )
+               ));
+        branches.delete();
+        branches.push_back(first);
+        packet = resync(first, flow);
+      end
+      if (packet == null) return null;
+      packet.started = 1;
+      packet.link_head_cycle = now;
+      if (packet.timed) begin
+        int latency = int'(now - packet.head_cycle);
+        latency_samples++;
+        if (latency > latency_worst) latency_worst = latency;
+        note(2, $sformatf("idle-port latency %0d", latency));
+      end
+      return packet;
+    endfunction
+
+    function ro_ref_packet resync(ro_ref_sched sched, int flow);
+      ro_ref_packet packet;
+      while (sched.selected.size() != 0) sched.unselect(sched.selected[0]);
+      if (waiting[flow].size() == 0) begin
+        fail($sformatf("no accepted packet of flow %0d is waiting", flow));
+        return null;
+      end
+      for (int k = 0; k < waiting[flow].size(); k++) begin
+        if (!waiting[flow][k].started) begin
+          packet = waiting[flow][k];
+          break;
+        end
+      end
+      if (packet == null) return null;
+      sched.force_select(packet);
+      return packet;
+    endfunction
+
+    function void end_link_packet(ro_ref_packet packet, bit seen_tail);
+      int read_cycle = now - TAIL_READ_LEAD;
+      if (seen_tail && packet.sent != packet.flits.size())
+        fail($sformatf("tail after %0d flits of %s", packet.sent, packet.describe()));
+      if (read_cycle < sched_next) read_cycle = sched_next;
+      charges[read_cycle] = packet;
+      charge_flits[read_cycle] = packet.sent;
+      count_unstore(packet.flow, packet.sent, now);
+      for (int k = 0; k < waiting[packet.flow].size(); k++) begin
+        if (waiting[packet.flow][k] == packet) begin
+          waiting[packet.flow].delete(k);
+          break;
+        end
+      end
+      for (int k = packet.sent; k < packet.flits.size(); k++) begin
+        int c = packet.flits[k].xfer_cycle;
+        if (unsent_by_cycle.exists(c)) begin
+          unsent_by_cycle[c]--;
+          if (unsent_by_cycle[c] <= 0) unsent_by_cycle.delete(c);
+        end
+      end
+      outstanding_packets--;
+      sent_packets++;
+      if (flow_backlog.exists(packet.flow) && flow_backlog[packet.flow] > 0) begin
+        flow_backlog[packet.flow]--;
+        if (flow_backlog[packet.flow] == 0) grfb_stop(packet.flow);
+      end
+      note(1, $sformatf(
+           "sent %s, %0d flits, link head at %0d",
+           packet.describe(),
+           packet.sent,
+           packet.link_head_cycle
+           ));
+      link_packet = null;
+    endfunction
+
+    // credit returns and acknowledges
+    function void observe_returns(tm_sample_t s);
+      return_record_t record;
+      record.cycle = now;
+      record.credits = int'(s.link_credit_return);
+      record.acks = 0;
+      credits += int'(s.link_credit_return);
+      if (credits > LINK_CREDITS) fail($sformatf("credit returns bring the count to %0d", credits));
+      if (s.ack_valid) begin
+        if (s.ack.check != ack_check(s.ack.nak, s.ack.seq)) begin
+          count_event(CNT_ACK_DAMAGED, now);
+          note(1, "damaged acknowledge");
+        end else if (s.ack.nak) begin
+          count_event(CNT_NAK, now);
+          note(1, $sformatf("NAK of seq %0d", s.ack.seq));
+        end else begin
+          for (int k = acked_total; k < sent_total; k++) begin
+            if (seq_t'(k) == s.ack.seq) begin
+              record.acks = int'(k + 1 - acked_total);
+              acked_total = k + 1;
+              break;
+            end
+          end
+        end
+      end
+      returns.push_back(record);
+      while (returns.size() > CREDIT_LOOP + 2) void'(returns.pop_front());
+    endfunction
+
+    // credits that a flit leaving in the given cycle can count on
+    function int credit_view(int cycle);
+      int late = 0;
+      foreach (returns[k]) if (returns[k].cycle > cycle - CREDIT_LOOP) late += returns[k].credits;
+      return credits - late;
+    endfunction
+
+    function int window_view(int cycle);
+      int late = 0;
+      foreach (returns[k]) if (returns[k].cycle > cycle - CREDIT_LOOP) late += returns[k].acks;
+      return REPLAY_DEPTH - int'(sent_total - acked_total) - late;
+    endfunction
+
+    // scheduler
+    function void start_backlog();
+      ro_ref_packet packet;
+      if (!arrivals.exists(now)) return;
+      packet = arrivals[now];
+      if (!flow_backlog.exists(packet.flow)) flow_backlog[packet.flow] = 0;
+      flow_backlog[packet.flow]++;
+      if (flow_backlog[packet.flow] == 1) grfb_start(packet.flow);
+    endfunction
+
+    function void quantum_options(int flow, int cycle, output int seen, output int other);
+      while (quantum_writes[flow].size() != 0 && quantum_writes[flow][0].cycle <= cycle - 2)
+      quantum_base[flow] = quantum_writes[flow].pop_front().value;
+      seen  = quantum_base[flow];
+      other = seen;
+      for (int k = 0; k < quantum_writes[flow].size(); k++)
+      if (quantum_writes[flow][k].cycle <= cycle) other = quantum_writes[flow][k].value;
+    endfunction
+
+    function void schedule(int cycle);
+      ro_ref_packet packet = null;
+      ro_ref_packet charged = null;
+      ro_ref_sched added[$];
+      int seen_quantum;
+      int other_quantum;
+
+      if (arrivals.exists(cycle)) begin
+        packet = arrivals[cycle];
+        arrivals.delete(cycle);
+        if (packet.started) packet = null;
+      end
+      if (charges.exists(cycle)) begin
+        charged = charges[cycle];
+        charges.delete(cycle);
+      end
+
+      foreach (branches[b]) begin
+        ro_ref_sched sched = branches[b];
+
+        // arrival, with a second state when an order-free quantum write differs
+        if (packet != null) begin
+          quantum_options(packet.flow, cycle, seen_quantum, other_quantum);
+          if (other_quantum != seen_quantum && sched.state[packet.flow] == FLOW_IDLE) begin
+            ro_ref_sched twin = sched.copy();
+            twin.origin =
+                $sformatf("quantum %0d of flow %0d at %0d", other_quantum, packet.flow, cycle);
+            twin.arrive(packet, other_quantum);
+            added.push_back(twin);
+            branch_splits++;
+          end
+          sched.arrive(packet, seen_quantum);
+        end
+      end
+      foreach (added[b]) begin
+        if (branches.size() < MAX_BRANCHES) branches.push_back(added[b]);
+        else note(0, "warning: too many open scheduler states, one is dropped");
+      end
+
+      foreach (branches[b]) begin
+        ro_ref_sched  sched = branches[b];
+        ro_ref_packet choice;
+
+        // charge
+        if (charged != null) begin
+          if (sched.active != charged) begin
+            if (b == 0)
+              fail($sformatf(
+                   "tail read of %s at %0d, but the scheduler has %s in service",
+                   charged.describe(),
+                   cycle,
+                   sched.active == null ? "nothing" : sched.active.describe()
+                   ));
+            if (sched.active != null) sched.unselect(sched.active);
+            sched.force_select(charged);
+          end
+          sched.charge(charge_flits[cycle]);
+          if (b == 0 && verbose >= 2)
+            note(2, $sformatf("charge at %0d: %s", cycle, sched.show_flow(charged.flow)));
+        end
+
+        // new round and selection
+        sched.new_round();
+        choice = sched.select(cycle);
+        if (choice != null && b == 0)
+          note(2, $sformatf(
+               "select at %0d: %s, RC=%0d lists:%s",
+               cycle,
+               choice.describe(),
+               sched.round,
+               sched.show_lists()
+               ));
+      end
+      if (charged != null) charge_flits.delete(cycle);
+
+      if (branches.size() > 1 && cycle % 64 == 0) merge_branches();
+    endfunction
+
+    function void merge_branches();
+      ro_ref_sched kept[$];
+      foreach (branches[b]) begin
+        bit duplicate = 0;
+        foreach (kept[k]) if (kept[k].same_as(branches[b])) duplicate = 1;
+        if (!duplicate) kept.push_back(branches[b]);
+      end
+      branches = kept;
+    endfunction
+
+    // per-flow flit counts for xbar_xoff
+    function void count_store(int flow, int flits, int cycle);
+      count_event_t record;
+      record.cycle = cycle;
+      record.flow = flow;
+      record.stored = flits;
+      record.unstored = 0;
+      flow_stored[flow] += flits;
+      flow_busy[flow] = 1;
+      count_events.push_back(record);
+    endfunction
+
+    function void count_unstore(int flow, int flits, int cycle);
+      count_event_t record;
+      record.cycle = cycle;
+      record.flow = flow;
+      record.stored = 0;
+      record.unstored = flits;
+      flow_unstored[flow] += flits;
+      count_events.push_back(record);
+    endfunction
+
+    // A tail stored at t counts from t+3 at the latest and a tail sent at u stops counting
+    // at u at the latest, read at u-3 at the earliest. Both bounds are checked for cycle c
+    // once cycle c+3 has been seen.
+    function void check_xoff(int cycle);
+      logic [NUM_FLOWS-1:0] vector;
+      bit found = 0;
+      int most;
+      int least;
+      int flows[$];
+
+      if (cycle <= reset_cycle + RESET_HOLD + TAIL_READ_LEAD) return;
+      if (cycle >= cap_write_cycle && cycle <= cap_write_cycle + NUM_FLOWS + 4) return;
+      foreach (xoff_history[k]) begin
+        if (xoff_history[k].cycle == cycle) begin
+          vector = xoff_history[k].xoff;
+          found  = 1;
+        end
+      end
+      if (!found) return;
+
+      foreach (flow_busy[f]) flows.push_back(f);
+      if (vector != '0 || flow_cap == 0)
+        for (int f = 0; f < NUM_FLOWS; f++)
+        if ((vector[f] || flow_cap == 0) && !flow_busy.exists(f)) flows.push_back(f);
+
+      foreach (flows[k]) begin
+        int f = flows[k];
+        int stored_early = flow_stored[f];
+        int stored_late = flow_stored[f];
+        int unstored_late = flow_unstored[f];
+        foreach (count_events[e]) begin
+          if (count_events[e].flow != f) continue;
+          if (count_events[e].cycle > cycle - 1) stored_early -= count_events[e].stored;
+          if (count_events[e].cycle > cycle - 3) stored_late -= count_events[e].stored;
+          if (count_events[e].cycle > cycle) unstored_late -= count_events[e].unstored;
+        end
+        most  = int'(stored_early - unstored_late);
+        least = int'(stored_late - flow_unstored[f]);
+        if (least >= flow_cap && !vector[f])
+          fail($sformatf(
+               "xbar_xoff[%0d] low in cycle %0d with at least %0d flits held, cap %0d",
+               f,
+               cycle,
+               least,
+               flow_cap
+               ));
+        if (most < flow_cap && vector[f])
+          fail($sformatf(
+               "xbar_xoff[%0d] high in cycle %0d with at most %0d flits held, cap %0d",
+               f,
+               cycle,
+               most,
+               flow_cap
+               ));
+      end
+    endfunction
+
+    // Utilization counts the cycles in which a stored flit has waited at least the idle-port
+    // latency and a credit and a replay slot are certain to be visible to the port (returns
+    // and acknowledges 5 or more cycles old). The measure is link_valid over those cycles.
+    function void measure_utilization(tm_sample_t s);
+      int oldest;
+      if (unsent_by_cycle.num() == 0) return;
+      void'(unsent_by_cycle.first(oldest));
+      if (oldest > now - IDLE_LATENCY) return;
+      if (credit_view(now) + (s.link_valid ? 1 : 0) <= 0) return;
+      if (window_view(now) + (s.link_valid ? 1 : 0) <= 0) return;
+      util_cycles++;
+      if (s.link_valid) util_busy++;
+    endfunction
+
+    // registers
+    function bit counter_predicted(int index);
+      return !(index inside {CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE, CNT_FLOWTAB_PARITY});
+    endfunction
+
+    function void count_event(int index, int cycle);
+      counter_recent[index].push_back(cycle);
+      if (cycle <= counter_clear[index] + EVENT_WINDOW) begin
+        counter_high[index]++;
+      end else begin
+        counter_low[index]++;
+        counter_high[index]++;
+      end
+      case (index)
+        CNT_PARITY_ERROR, CNT_OVERLENGTH, CNT_MISSING_TAIL, CNT_DISCARD_HEADLESS,
+        CNT_DISCARD_XOFF, CNT_DISCARD_NOSPACE:
+        irq_event(IRQ_INGRESS, cycle);
+        CNT_NAK, CNT_ACK_DAMAGED, CNT_REPLAY_TIMEOUT: irq_event(IRQ_LINK, cycle);
+        CNT_STALL_TIMEOUT: irq_event(IRQ_STALL, cycle);
+        default: ;
+      endcase
+    endfunction
+
+    function void irq_event(int bit_index, int cycle);
+      irq_recent[bit_index].push_back(cycle);
+      irq_high[bit_index] = 1;
+      if (cycle > irq_clear[bit_index] + EVENT_WINDOW) irq_low[bit_index] = 1;
+    endfunction
+
+    function bit quiet();
+      return now - last_activity > QUIET_CYCLES;
+    endfunction
+
+    function void observe_apb(tm_sample_t s);
+      int offset = int'(s.apb_addr);
+      logic [31:0] value = s.apb_wdata;
+      bit mapped = 1;
+      bit known = 1;
+      bit range_error = 0;
+      logic [31:0] expected = '0;
+      bit compare = 1;
+
+      if (offset[1:0] != 2'b00) begin
+        note(1, $sformatf("APB access to unaligned address %h not checked", offset));
+        return;
+      end
+
+      if (s.apb_write) begin
+        if (offset == int'(REG_IRQ_STATUS) || offset == int'(REG_IRQ_ENABLE)) irq_write_cycle = now;
+        if (offset >= QUANTUM_BASE && offset < QUANTUM_BASE + 4 * NUM_FLOWS) begin
+          int flow = (offset - QUANTUM_BASE) / 4;
+          quantum_write_t record;
+          range_error = value < QUANTUM_MIN || value > QUANTUM_MAX;
+          if (!range_error) begin
+            quantum_reg[flow] = int'(value);
+            record.cycle = now;
+            record.value = int'(value);
+            quantum_writes[flow].push_back(record);
+            note(1, $sformatf("quantum of flow %0d set to %0d", flow, value));
+          end
+        end else if (offset >= COUNTER_BASE && offset < COUNTER_BASE + 4 * NUM_COUNTERS) begin
+          clear_counter((offset - COUNTER_BASE) / 4);
+        end else begin
+          case (offset[15:0])
+            REG_ID, REG_STATUS, REG_ERRLOG_ENTRY, REG_ERRLOG_POP: ;
+            REG_ERRLOG_CTRL: ;
+            REG_CTRL: begin
+              ctrl_hold = value[0];
+              known = value[31:1] == '0;
+            end
+            REG_IRQ_STATUS: begin
+              for (int i = 0; i < NUM_IRQ; i++) if (value[i]) clear_irq(i);
+              known = value[31:NUM_IRQ] == '0;
+            end
+            REG_IRQ_ENABLE: begin
+              irq_enable = value[NUM_IRQ-1:0];
+              known = value[31:NUM_IRQ] == '0;
+            end
+            REG_FLOW_CAP: begin
+              range_error = value > BUF_FLITS;
+              if (!range_error) begin
+                flow_cap = int'(value);
+                cap_write_cycle = now;
+              end
+            end
+            REG_MAX_PKT_LEN: begin
+              range_error = value < 1 || value > MAX_PKT_LEN;
+              if (!range_error) max_pkt_len = int'(value);
+            end
+            REG_STALL_LIMIT: begin
+              stall_limit = value[15:0];
+              known = value[31:16] == '0;
+            end
+            REG_REPLAY_TIMEOUT: begin
+              replay_timeout = value[15:0];
+              known = value[31:16] == '0;
+            end
+            REG_SCRUB_INTERVAL: begin
+              scrub_interval = value[15:0];
+              known = value[31:16] == '0;
+            end
+            REG_NAK_LIMIT: begin
+              nak_limit = value[7:0];
+              known = value[31:8] == '0;
+            end
+            default: mapped = 0;
+          endcase
+        end
+        if (known && s.apb_slverr != (!mapped || range_error))
+          fail($sformatf(
+               "APB write %h to %h: pslverr %0d, expected %0d",
+               value,
+               offset,
+               s.apb_slverr,
+               !mapped || range_error
+               ));
+        return;
+      end
+
+      // reads
+      if (offset >= QUANTUM_BASE && offset < QUANTUM_BASE + 4 * NUM_FLOWS) begin
+        expected = 32'(quantum_reg[(offset-QUANTUM_BASE)/4]);
+      end else if (offset >= COUNTER_BASE && offset < COUNTER_BASE + 4 * NUM_COUNTERS) begin
+        check_counter((offset - COUNTER_BASE) / 4, s.apb_rdata);
+        compare = 0;
+      end else begin
+        case (offset[15:0])
+          REG_ID: expected = ID_VALUE;
+          REG_CTRL: expected = 32'(ctrl_hold);
+          REG_STATUS: begin
+            if (s.apb_rdata[0]) fail("STATUS.FATAL_ACCOUNTING is set");
+            compare = 0;
+          end
+          REG_IRQ_STATUS: begin
+            check_irq_status(s.apb_rdata);
+            compare = 0;
+          end
+          REG_IRQ_ENABLE: expected = 32'(irq_enable);
+          REG_FLOW_CAP: expected = 32'(flow_cap);
+          REG_MAX_PKT_LEN: expected = 32'(max_pkt_len);
+          REG_STALL_LIMIT: expected = 32'(stall_limit);
+          REG_REPLAY_TIMEOUT: expected = 32'(replay_timeout);
+          REG_SCRUB_INTERVAL: expected = 32'(scrub_interval);
+          REG_NAK_LIMIT: expected = 32'(nak_limit);
+          REG_ERRLOG_ENTRY: compare = 0;
+          REG_ERRLOG_POP, REG_ERRLOG_CTRL: expected = '0;
+          default: mapped = 0;
+        endcase
+      end
+      if (s.apb_slverr != !mapped)
+        fail($sformatf("APB read of %h: pslverr %0d, expected %0d", offset, s.apb_slverr, !mapped));
+      if (compare && s.apb_rdata != expected)
+        fail($sformatf("APB read of %h: %h, expected %h", offset, s.apb_rdata, expected));
+    endfunction
+
+    function void clear_counter(int index);
+      int recent = 0;
+      for (int k = 0; k < counter_recent[index].size(); k++)
+      if (counter_recent[index][k] >= now - EVENT_WINDOW) recent++;
+      counter_low[index]   = 0;
+      counter_high[index]  = recent;
+      counter_clear[index] = now;
+    endfunction
+
+    function void clear_irq(int bit_index);
+      bit recent = 0;
+      for (int k = 0; k < irq_recent[bit_index].size(); k++)
+      if (irq_recent[bit_index][k] >= now - EVENT_WINDOW) recent = 1;
+      irq_low[bit_index]   = 0;
+      irq_high[bit_index]  = recent;
+      irq_clear[bit_index] = now;
+    endfunction
+
+    function void check_counter(int index, logic [31:0] value);
+      logic [31:0] low = 32'(counter_low[index]);
+      logic [31:0] span = 32'(counter_high[index] - counter_low[index]);
+      if (!counter_predicted(index)) begin
+        note(1, $sformatf("counter %s reads %0d, not predicted", counter_name(index), value));
+        return;
+      end
+      if (!quiet()) begin
+        counter_skips++;
+        note(1, $sformatf(
+             "counter %s reads %0d while traffic flows, not compared", counter_name(index), value));
+        return;
+      end
+      counter_compares++;
+      if (value - low > span)
+        fail($sformatf(
+             "counter %s reads %0d, expected %0d%s",
+             counter_name(
+                 index
+             ),
+             value,
+             low,
+             span == 0 ? "" : $sformatf(
+                 " to %0d", low + span
+             )
+             ));
+    endfunction
+
+    function void check_irq_status(logic [31:0] value);
+      if (!quiet()) begin
+        note(1, "IRQ_STATUS read while traffic flows, not compared");
+        return;
+      end
+      for (int i = 0; i < NUM_IRQ; i++) begin
+        if (!IRQ_PREDICTED[i]) continue;
+        if (value[i] < irq_low[i] || value[i] > irq_high[i])
+          fail($sformatf("IRQ_STATUS bit %0d reads %0d, expected %0d", i, value[i], irq_low[i]));
+      end
+    endfunction
+
+    function void check_irq(tm_sample_t s);
+      bit must = 0;
+      bit may = 0;
+      if (!quiet() || now - irq_write_cycle <= 2) return;
+      for (int i = 0; i < NUM_IRQ; i++) begin
+        if (!irq_enable[i]) continue;
+        if (!IRQ_PREDICTED[i]) return;
+        if (irq_low[i]) must = 1;
+        if (irq_high[i]) may = 1;
+      end
+      if (must && !s.irq) fail("irq low with an enabled IRQ_STATUS bit set");
+      if (!may && s.irq) fail("irq high with no enabled IRQ_STATUS bit set");
+    endfunction
+
+    function void prune();
+      for (int i = 0; i < NUM_COUNTERS; i++)
+      while (counter_recent[i].size() != 0 && counter_recent[i][0] < now - EVENT_WINDOW - 4)
+      void'(counter_recent[i].pop_front());
+      for (int i = 0; i < NUM_IRQ; i++)
+      while (irq_recent[i].size() != 0 && irq_recent[i][0] < now - EVENT_WINDOW - 4)
+      void'(irq_recent[i].pop_front());
+      while (count_events.size() != 0 && count_events[0].cycle < now - 16) begin
+        int f = count_events[0].flow;
+        void'(count_events.pop_front());
+        if (flow_stored[f] == flow_unstored[f]) flow_busy.delete(f);
+      end
+      if (link_history.num() > 16) begin
+        int oldest;
+        void'(link_history.first(oldest));
+        link_history.delete(oldest);
+      end
+    endfunction
+
+    // GRFB by Definition 2, kept per pair as running minimum and maximum of the normalized
+    // service difference N_i/phi_i - N_j/phi_j while j is backlogged. F is applied on read.
+    function int pair_key(int i, int j);
+      return int'(i) * NUM_FLOWS + j;
+    endfunction
+
+    function void set_grfb_flows(int flows[$]);
+      grfb_restricted = 1;
+      grfb_allowed.delete();
+      foreach (flows[k]) grfb_allowed[flows[k]] = 1;
+      foreach (grfb_list[k])
+      if (!grfb_allowed.exists(grfb_list[k])) grfb_tracked.delete(grfb_list[k]);
+      for (int k = grfb_list.size() - 1; k >= 0; k--)
+      if (!grfb_allowed.exists(grfb_list[k])) grfb_list.delete(k);
+      foreach (flows[k])
+      if (traffic_phi.exists(flows[k]) && !grfb_tracked.exists(flows[k])) grfb_add(flows[k]);
+    endfunction
+
+    function void grfb_add(int flow);
+      grfb_tracked[flow] = 1;
+      grfb_list.push_back(flow);
+    endfunction
+
+    function real grfb_norm(int flow);
+      return real'(flow_sent[flow]) / real'(traffic_phi[flow]);
+    endfunction
+
+    function void grfb_start(int j);
+      if (!grfb_tracked.exists(j)) return;
+      foreach (grfb_list[k]) begin
+        int i = grfb_list[k];
+        if (i != j) grfb_low[pair_key(i, j)] = grfb_norm(i) - grfb_norm(j);
+      end
+    endfunction
+
+    function void grfb_stop(int j);
+      if (flow_backlog.exists(j)) flow_backlog[j] = 0;
+    endfunction
+
+    function void grfb_flit(int x);
+      real gap;
+      if (!traffic_phi.exists(x)) return;
+      flow_sent[x]++;
+      if (!grfb_tracked.exists(x)) return;
+      foreach (grfb_list[k]) begin
+        int other = grfb_list[k];
+        int key;
+        if (other == x) continue;
+
+        // x as the flow that gains
+        if (flow_backlog.exists(other) && flow_backlog[other] > 0) begin
+          key = pair_key(x, other);
+          gap = grfb_norm(x) - grfb_norm(other) - grfb_low[key];
+          if (!grfb_best.exists(key) || gap > grfb_best[key]) grfb_best[key] = gap;
+        end
+
+        // x as the backlogged flow
+        if (flow_backlog.exists(x) && flow_backlog[x] > 0) begin
+          key = pair_key(other, x);
+          gap = grfb_norm(other) - grfb_norm(x);
+          if (gap < grfb_low[key]) grfb_low[key] = gap;
+        end
+      end
+    endfunction
+
+    function real frame();
+      real total = 0.0;
+      foreach (traffic_phi[f]) total += real'(traffic_phi[f]);
+      return total;
+    endfunction
+
+    function real grfb_max(int i, int j);
+      int key = pair_key(i, j);
+      if (!grfb_best.exists(key)) return 0.0;
+      return grfb_best[key] * frame();
+    endfunction
+
+    function real grfb_max_all();
+      real best = 0.0;
+      foreach (grfb_best[key]) if (grfb_best[key] > best) best = grfb_best[key];
+      return best * frame();
+    endfunction
+
+    function int latency_max();
+      return latency_worst;
+    endfunction
+
+    function real utilization();
+      if (util_cycles == 0) return 1.0;
+      return real'(util_busy) / real'(util_cycles);
+    endfunction
+
+    function void final_report();
+      int left = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        for (int k = 0; k < waiting[f].size(); k++) begin
+          left++;
+          if (left <= 10)
+            fail($sformatf(
+                 "%s never left on the link (%0d flits sent)",
+                 waiting[f][k].describe(),
+                 waiting[f][k].sent
+                 ));
+        end
+      end
+      if (left > 10) fail($sformatf("%0d accepted packets in all never left", left));
+      if (open_packet != null)
+        note(0, $sformatf("crossbar packet still open: %s", open_packet.describe()));
+      $display("ro_ref_model: %0d packets accepted, %0d sent, %0d discarded, %0d lost to reset",
+               accepted_packets, sent_packets, discarded_packets, lost_packets);
+      $display("ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open",
+               link_total, resets, branch_splits, branches.size());
+      $display("ro_ref_model: idle-port latency max %0d over %0d samples", latency_worst,
+               latency_samples);
+      $display("ro_ref_model: utilization %0.4f over %0d cycles", utilization(), util_cycles);
+      $display("ro_ref_model: GRFB max %0.1f flits over %0d flows, F = %0.0f", grfb_max_all(),
+               grfb_list.size(), frame());
+      $display("ro_ref_model: %0d counter reads compared, %0d skipped, %0d warnings",
+               counter_compares, counter_skips, warnings);
+      $display("ro_ref_model: %0d errors", errors);
+    endfunction
+  endclass
+
+endpackage
