@@ -1,0 +1,188 @@
+module ro_ingress_checker
+  import ro_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // only the cap and the length limit are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic xbar_valid,
+    input xbar_flit_t xbar_flit,
+    input logic xbar_ready,
+    input logic [NUM_FLOWS-1:0] xbar_xoff,
+    input logic packet_open,
+    input logic packet_drop,
+    input logic room_for_packet,
+    input logic s1_hold,
+    input count_t fbuf_free_count,
+    input logic ing_fbuf_write_valid_s1,
+    // only the marks and lengths of these are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input buf_write_t ing_fbuf_write_s1,
+    input logic ing_sched_lookup_valid_s1,
+    input logic ing_sched_arrival_valid_s2,
+    input logic ing_guard_pkt_in_valid_s1,
+    input pkt_in_t ing_guard_pkt_in_s1,
+    input pkt_end_t fbuf_pkt_end_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input count_t ing_guard_open_count,
+    input logic fbuf_pkt_end_valid_s3,
+    input logic count_same_flow,
+    input count_t flow_count[NUM_FLOWS]
+);
+
+  localparam int CAP_SETTLE = NUM_FLOWS + 1;
+  localparam int CAP_AGE_W = $clog2(CAP_SETTLE + 1);
+
+  len_t packet_limit_q;
+  len_t packet_limit;
+  count_t cap_q;
+  logic [CAP_AGE_W-1:0] cap_age_q;
+  logic xoff_mismatch;
+  logic count_overflow;
+  count_t end_available;
+
+  // largest length limit seen while the packet was open, because the limit may be rewritten
+  assign packet_limit = (cfg.max_pkt_len > packet_limit_q) ? cfg.max_pkt_len : packet_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_limit_q <= '0;
+    end else if (ing_guard_pkt_in_valid_s1) begin
+      packet_limit_q <= cfg.max_pkt_len;
+    end else begin
+      packet_limit_q <= packet_limit;
+    end
+  end
+
+  // cycles since the cap last changed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q <= '0;
+      cap_age_q <= '0;
+    end else begin
+      cap_q <= cfg.flow_cap;
+      if (cfg.flow_cap != cap_q) begin
+        cap_age_q <= '0;
+      end else if (cap_age_q != CAP_AGE_W'(CAP_SETTLE)) begin
+        cap_age_q <= cap_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    xoff_mismatch  = 1'b0;
+    count_overflow = 1'b0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (xbar_xoff[flow] != (flow_count[flow] >= cfg.flow_cap)) begin
+        xoff_mismatch = 1'b1;
+      end
+      if (flow_count[flow] > count_t'(BUF_FLITS)) begin
+        count_overflow = 1'b1;
+      end
+    end
+  end
+
+  assign end_available = flow_count[fbuf_pkt_end_s3.flow] +
+      (count_same_flow ? count_t'(ing_guard_pkt_in_s1.len) : '0);
+
+  // crossbar protocol
+  a_xbar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xbar_valid && !xbar_ready |=> xbar_valid && $stable(
+      xbar_flit
+  ));
+
+  // ready is a register and low in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !xbar_ready);
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !xbar_ready);
+
+  a_ready_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xbar_ready |-> packet_open || packet_drop || room_for_packet);
+
+  a_ready_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_hold |-> !xbar_ready);
+
+  // every write has a free entry
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_fbuf_write_valid_s1 |-> fbuf_free_count > (s1_hold ? count_t'(1) : count_t'(0)));
+
+  // one packet open at a time
+  a_head_starts_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_fbuf_write_valid_s1 && ing_fbuf_write_s1.head |-> ing_guard_open_count == '0);
+
+  a_body_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_fbuf_write_valid_s1 && !ing_fbuf_write_s1.head |-> ing_guard_open_count != '0);
+
+  a_open_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_guard_open_count < count_t'(MAX_PKT_LEN));
+
+  a_packet_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_guard_pkt_in_valid_s1 |-> ing_guard_pkt_in_s1.len <= packet_limit
+      && ing_guard_pkt_in_s1.len <= len_t'(MAX_PKT_LEN)
+      && ing_guard_pkt_in_s1.len == len_t'(ing_guard_open_count) + 1'b1);
+
+  // stomp flit of a missing tail
+  a_stomp_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_fbuf_write_valid_s1 && ing_fbuf_write_s1.stomp && !ing_fbuf_write_s1.poison
+      |-> ing_fbuf_write_s1.tail);
+
+  // scheduler handshake
+  a_lookup_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_sched_lookup_valid_s1 |-> ing_fbuf_write_valid_s1 && ing_fbuf_write_s1.head);
+
+  a_arrival_follows_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_sched_arrival_valid_s2 == $past(
+      ing_sched_lookup_valid_s1
+  ));
+
+  // flit counts and xoff
+  a_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fbuf_pkt_end_valid_s3 |-> end_available >= count_t'(fbuf_pkt_end_s3.len));
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_overflow);
+
+  a_xoff_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_age_q == CAP_AGE_W'(CAP_SETTLE) && cfg.flow_cap == cap_q |-> !xoff_mismatch);
+
+endmodule
+
+bind ro_ingress ro_ingress_checker u_ingress_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .cfg                       (cfg),
+    .xbar_valid                (xbar_valid),
+    .xbar_flit                 (xbar_flit),
+    .xbar_ready                (xbar_ready),
+    .xbar_xoff                 (xbar_xoff),
+    .packet_open               (packet_open),
+    .packet_drop               (packet_drop),
+    .room_for_packet           (buf_room[0]),
+    .s1_hold                   (s1_hold),
+    .fbuf_free_count           (fbuf_free_count),
+    .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
+    .ing_fbuf_write_s1         (ing_fbuf_write_s1),
+    .ing_sched_lookup_valid_s1 (ing_sched_lookup_valid_s1),
+    .ing_sched_arrival_valid_s2(ing_sched_arrival_valid_s2),
+    .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
+    .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
+    .ing_guard_open_count      (ing_guard_open_count),
+    .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
+    .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+    .count_same_flow           (count_same_flow),
+    .flow_count                (flow_count)
+);

@@ -1,0 +1,678 @@
+module tb_ingress;
+  import ro_pkg::*;
+
+  localparam int CAP = 4;
+  localparam int SHORT_LIMIT = 4;
+  localparam tm_events_t INGRESS_EVENTS = '{
+      flit_in: 1'b1,
+      pkt_in: 1'b1,
+      discard_xoff: 1'b1,
+      discard_headless: 1'b1,
+      discard_nospace: 1'b1,
+      parity_error: 1'b1,
+      overlength: 1'b1,
+      missing_tail: 1'b1,
+      default: 1'b0
+  };
+
+  typedef struct packed {
+    flow_t flow;
+    len_t len;
+  } stored_packet_t;
+
+  logic clk;
+  // the monitor samples reset on the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  csr_cfg_t cfg;
+  logic xbar_valid;
+  xbar_flit_t xbar_flit;
+  logic xbar_ready;
+  logic [NUM_FLOWS-1:0] xbar_xoff;
+  logic ing_fbuf_write_valid_s1;
+  buf_write_t ing_fbuf_write_s1;
+  addr_t fbuf_ing_write_addr_s1;
+  count_t fbuf_free_count;
+  logic ing_sched_lookup_valid_s1;
+  flow_t ing_sched_lookup_flow_s1;
+  logic ing_sched_arrival_valid_s2;
+  arrival_t ing_sched_arrival_s2;
+  logic fbuf_pkt_end_valid_s3;
+  pkt_end_t fbuf_pkt_end_s3;
+  logic ing_guard_pkt_in_valid_s1;
+  pkt_in_t ing_guard_pkt_in_s1;
+  count_t ing_guard_open_count;
+  logic ing_guard_err_valid;
+  err_report_t ing_guard_err;
+  tm_events_t ing_events;
+
+  // stub buffer
+  addr_t write_addr_q;
+  count_t free_q;
+  count_t free_release;
+
+  // scoreboard
+  buf_write_t expected_writes[$];
+  stored_packet_t stored_packets[$];
+  err_report_t reports[$];
+  int errors;
+  int write_total;
+  int packet_flits;
+  logic head_written_q;
+  addr_t head_addr_q;
+  flow_t head_flow_q;
+  logic head_single_q;
+  int count_flit_in;
+  int count_pkt_in;
+  int count_parity;
+  int count_headless;
+  int count_xoff;
+  int count_nospace;
+  int count_overlength;
+  int count_missing_tail;
+  int stall_cycles;
+
+  always #5 clk = ~clk;
+
+  ro_ingress u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg                       (cfg),
+      .xbar_valid                (xbar_valid),
+      .xbar_flit                 (xbar_flit),
+      .xbar_ready                (xbar_ready),
+      .xbar_xoff                 (xbar_xoff),
+      .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
+      .ing_fbuf_write_s1         (ing_fbuf_write_s1),
+      .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+      .fbuf_free_count           (fbuf_free_count),
+      .ing_sched_lookup_valid_s1 (ing_sched_lookup_valid_s1),
+      .ing_sched_lookup_flow_s1  (ing_sched_lookup_flow_s1),
+      .ing_sched_arrival_valid_s2(ing_sched_arrival_valid_s2),
+      .ing_sched_arrival_s2      (ing_sched_arrival_s2),
+      .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
+      .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+      .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
+      .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
+      .ing_guard_open_count      (ing_guard_open_count),
+      .ing_guard_err_valid       (ing_guard_err_valid),
+      .ing_guard_err             (ing_guard_err),
+      .ing_events                (ing_events)
+  );
+
+  // stub buffer: address counter and registered free count
+  assign fbuf_ing_write_addr_s1 = write_addr_q;
+  assign fbuf_free_count = free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr_q <= '0;
+      free_q <= count_t'(BUF_FLITS);
+    end else begin
+      if (ing_fbuf_write_valid_s1) begin
+        write_addr_q <= write_addr_q + addr_t'(1);
+      end
+      free_q <= free_q - count_t'(ing_fbuf_write_valid_s1) + free_release;
+    end
+  end
+
+  // monitor
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (ing_fbuf_write_valid_s1) begin
+        write_total++;
+        if (expected_writes.size() == 0) begin
+          $error("unexpected write flow %0d head %0d tail %0d stomp %0d", ing_fbuf_write_s1.flow,
+                 ing_fbuf_write_s1.head, ing_fbuf_write_s1.tail, ing_fbuf_write_s1.stomp);
+          errors++;
+        end else begin
+          if (ing_fbuf_write_s1 !== expected_writes[0]) begin
+            $error(
+                "write %0d: flow %0d head %0d tail %0d poison %0d stomp %0d, expected flow %0d head %0d tail %0d poison %0d stomp %0d",
+                write_total, ing_fbuf_write_s1.flow, ing_fbuf_write_s1.head,
+                ing_fbuf_write_s1.tail, ing_fbuf_write_s1.poison, ing_fbuf_write_s1.stomp,
+                expected_writes[0].flow, expected_writes[0].head, expected_writes[0].tail,
+                expected_writes[0].poison, expected_writes[0].stomp);
+            errors++;
+          end
+          void'(expected_writes.pop_front());
+        end
+        packet_flits = ing_fbuf_write_s1.head ? 1 : packet_flits + 1;
+        if (ing_guard_pkt_in_valid_s1 !== ing_fbuf_write_s1.tail) begin
+          $error("pkt_in %0d with tail %0d", ing_guard_pkt_in_valid_s1, ing_fbuf_write_s1.tail);
+          errors++;
+        end
+        if (ing_fbuf_write_s1.tail) begin
+          if (int'(ing_guard_pkt_in_s1.len) != packet_flits ||
+              ing_guard_pkt_in_s1.flow != ing_fbuf_write_s1.flow) begin
+            $error("pkt_in flow %0d len %0d, expected flow %0d len %0d", ing_guard_pkt_in_s1.flow,
+                   ing_guard_pkt_in_s1.len, ing_fbuf_write_s1.flow, packet_flits);
+            errors++;
+          end
+          stored_packets.push_back('{flow : ing_fbuf_write_s1.flow, len: ing_guard_pkt_in_s1.len});
+        end
+        if (ing_sched_lookup_valid_s1 !== ing_fbuf_write_s1.head ||
+            ing_sched_lookup_flow_s1 !== ing_fbuf_write_s1.flow && ing_fbuf_write_s1.head) begin
+          $error("lookup %0d flow %0d on a write with head %0d", ing_sched_lookup_valid_s1,
+                 ing_sched_lookup_flow_s1, ing_fbuf_write_s1.head);
+          errors++;
+        end
+      end else if (ing_sched_lookup_valid_s1 || ing_guard_pkt_in_valid_s1) begin
+        $error("lookup or pkt_in without a write");
+        errors++;
+      end
+      if (ing_sched_arrival_valid_s2 !== head_written_q) begin
+        $error("arrival %0d, head written %0d", ing_sched_arrival_valid_s2, head_written_q);
+        errors++;
+      end else if (head_written_q && (ing_sched_arrival_s2.flow !== head_flow_q ||
+                                      ing_sched_arrival_s2.head_addr !== head_addr_q ||
+                                      ing_sched_arrival_s2.single !== head_single_q)) begin
+        $error("arrival flow %0d addr %0d single %0d", ing_sched_arrival_s2.flow,
+               ing_sched_arrival_s2.head_addr, ing_sched_arrival_s2.single);
+        errors++;
+      end
+      head_written_q <= ing_fbuf_write_valid_s1 && ing_fbuf_write_s1.head;
+      head_addr_q <= fbuf_ing_write_addr_s1;
+      head_flow_q <= ing_fbuf_write_s1.flow;
+      head_single_q <= ing_fbuf_write_s1.tail;
+      stall_cycles += int'(xbar_valid && !xbar_ready);
+      if ((ing_events & ~INGRESS_EVENTS) != '0) begin
+        $error("event outside the ingress fields");
+        errors++;
+      end
+      if (ing_guard_err_valid) begin
+        reports.push_back(ing_guard_err);
+      end
+      count_flit_in += int'(ing_events.flit_in);
+      count_pkt_in += int'(ing_events.pkt_in);
+      count_parity += int'(ing_events.parity_error);
+      count_headless += int'(ing_events.discard_headless);
+      count_xoff += int'(ing_events.discard_xoff);
+      count_nospace += int'(ing_events.discard_nospace);
+      count_overlength += int'(ing_events.overlength);
+      count_missing_tail += int'(ing_events.missing_tail);
+    end
+  end
+
+  function automatic flow_t flow_of(input int number);
+    return flow_t'(number % NUM_FLOWS);
+  endfunction
+
+  function automatic xbar_flit_t make_flit(input flow_t flow, input logic head, input logic tail);
+    xbar_flit_t flit;
+    for (int i = 0; i < DATA_W / 32; i++) flit.data[32*i+:32] = $urandom;
+    for (int word = 0; word < NUM_WORDS; word++) begin
+      flit.parity[word] = ^flit.data[word*WORD_W+:WORD_W];
+    end
+    flit.head = head;
+    flit.tail = tail;
+    flit.flow = flow;
+    return flit;
+  endfunction
+
+  // the flow field of a body flit is not valid and is replaced by the packet's flow
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic buf_write_t stored(input xbar_flit_t flit, input flow_t flow,
+                                        input logic cut = 1'b0);
+    buf_write_t write;
+    logic poison;
+    poison = 1'b0;
+    for (int word = 0; word < NUM_WORDS; word++) begin
+      poison |= flit.parity[word] != ^flit.data[word*WORD_W+:WORD_W];
+    end
+    write.data   = flit.data;
+    write.flow   = flow;
+    write.head   = flit.head;
+    write.tail   = flit.tail || cut;
+    write.poison = poison;
+    write.stomp  = cut;
+    return write;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic buf_write_t stomp_flit(input flow_t flow);
+    buf_write_t write;
+    write = '0;
+    write.flow = flow;
+    write.tail = 1'b1;
+    write.stomp = 1'b1;
+    return write;
+  endfunction
+
+  // crossbar driver, inputs change at the falling edge
+  task automatic send(input xbar_flit_t flit);
+    @(negedge clk);
+    xbar_valid = 1'b1;
+    xbar_flit  = flit;
+    while (!xbar_ready) @(negedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic idle(input int cycles);
+    @(negedge clk);
+    xbar_valid = 1'b0;
+    xbar_flit  = '0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic send_packet(input flow_t flow, input int len, input logic store = 1'b1);
+    xbar_flit_t flit;
+    for (int i = 0; i < len; i++) begin
+      flit = make_flit(flow, i == 0, i == len - 1);
+      if (i != 0) flit.flow = flow_t'($urandom);
+      if (store) expected_writes.push_back(stored(flit, flow));
+      send(flit);
+    end
+  endtask
+
+  // read the oldest stored packet out of the stub buffer
+  task automatic release_packet();
+    stored_packet_t packet;
+    packet = stored_packets.pop_front();
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, stomp: 1'b0};
+    free_release = count_t'(packet.len);
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+  endtask
+
+  task automatic release_all();
+    while (stored_packets.size() != 0) release_packet();
+  endtask
+
+  // fill the buffer with stored packets until exactly target entries are free
+  task automatic fill_free(input int target, input flow_t flow);
+    int len;
+    while (int'(fbuf_free_count) > target) begin
+      len = int'(fbuf_free_count) - target;
+      if (len > MAX_PKT_LEN) len = MAX_PKT_LEN;
+      send_packet(flow, len);
+      idle(3);
+    end
+  endtask
+
+  task automatic drain();
+    idle(6);
+    if (expected_writes.size() != 0) begin
+      $error("%0d expected writes missing", expected_writes.size());
+      errors++;
+      expected_writes.delete();
+    end
+  endtask
+
+  task automatic check_count(input string name, input int actual, input int expected);
+    if (actual != expected) begin
+      $error("%s: %0d, expected %0d", name, actual, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic check_reports(input err_type_e err_type, input flow_t flow, input int info = 0);
+    if (reports.size() != 1 || reports[0].err_type != err_type ||
+        reports[0].flow != flow || int'(reports[0].info) != info) begin
+      $error("expected one report %s flow %0d info %0d, got %0d", err_type.name(), flow, info,
+             reports.size());
+      foreach (reports[i]) begin
+        $display("  report %s flow %0d info %0h", reports[i].err_type.name(), reports[i].flow,
+                 reports[i].info);
+      end
+      errors++;
+    end
+    reports.delete();
+  endtask
+
+  task automatic check_no_reports();
+    if (reports.size() != 0) begin
+      $error("unexpected report %s", reports[0].err_type.name());
+      errors++;
+    end
+    reports.delete();
+  endtask
+
+  // returns at the falling edge of the first cycle with xoff high
+  task automatic wait_xoff(input flow_t flow);
+    int cycles;
+    cycles = 0;
+    while (!xbar_xoff[flow]) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > 20) begin
+        $error("xoff of flow %0d never rose", flow);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // normal traffic at one flit a cycle
+  task automatic test_basic();
+    int stalls;
+    stalls = stall_cycles;
+    send_packet(flow_of(1), 1);
+    send_packet(flow_of(2), 3);
+    send_packet(flow_of(3), 1);
+    send_packet(flow_of(1), MAX_PKT_LEN > 8 ? 8 : MAX_PKT_LEN);
+    send_packet(flow_of(2), 2);
+    drain();
+    check_count("stalls in back-to-back packets", stall_cycles - stalls, 0);
+    check_count("ready after traffic", int'(xbar_ready), 1);
+    check_count("open count", int'(ing_guard_open_count), 0);
+    check_no_reports();
+    release_all();
+  endtask
+
+  task automatic test_parity();
+    xbar_flit_t flit;
+    int baseline;
+    baseline = count_parity;
+    flit = make_flit(flow_of(5), 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(5)));
+    send(flit);
+    flit = make_flit(flow_of(5), 1'b0, 1'b1);
+    flit.data[2*WORD_W+7] = ~flit.data[2*WORD_W+7];
+    expected_writes.push_back(stored(flit, flow_of(5)));
+    send(flit);
+    drain();
+    check_count("parity errors", count_parity - baseline, 1);
+    check_reports(ERR_PARITY, flow_of(5), 4);
+    release_all();
+  endtask
+
+  // one report for a run of head-less flits
+  task automatic test_headless();
+    int baseline;
+    baseline = count_headless;
+    send(make_flit(flow_of(6), 1'b0, 1'b0));
+    send(make_flit(flow_of(6), 1'b0, 1'b1));
+    idle(2);
+    send(make_flit(flow_of(6), 1'b0, 1'b0));
+    send_packet(flow_of(7), 2);
+    drain();
+    check_count("headless discards", count_headless - baseline, 3);
+    check_reports(ERR_HEADLESS, flow_of(6));
+    release_all();
+  endtask
+
+  // the open packet ends with a stomp flit, the new head waits one cycle
+  task automatic test_missing_tail();
+    xbar_flit_t flit;
+    int baseline;
+    int low_cycles;
+    baseline = count_missing_tail;
+    low_cycles = 0;
+    flit = make_flit(flow_of(8), 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(8)));
+    send(flit);
+    flit = make_flit(flow_of(8), 1'b0, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(8)));
+    send(flit);
+    expected_writes.push_back(stomp_flit(flow_of(8)));
+    fork
+      begin
+        send_packet(flow_of(9), 3);
+        idle(0);
+      end
+      begin
+        repeat (5) begin
+          @(negedge clk);
+          low_cycles += int'(!xbar_ready);
+        end
+      end
+    join
+    drain();
+    check_count("missing tails", count_missing_tail - baseline, 1);
+    check_count("ready low cycles", low_cycles, 1);
+    check_reports(ERR_MISSING_TAIL, flow_of(8));
+    release_all();
+  endtask
+
+  task automatic test_overlength();
+    xbar_flit_t flit;
+    int baseline;
+    baseline = count_overlength;
+    cfg.max_pkt_len = len_t'(SHORT_LIMIT);
+    for (int i = 0; i < SHORT_LIMIT + 3; i++) begin
+      flit = make_flit(flow_of(10), i == 0, i == SHORT_LIMIT + 2);
+      if (i < SHORT_LIMIT) begin
+        expected_writes.push_back(stored(flit, flow_of(10), i == SHORT_LIMIT - 1));
+      end
+      send(flit);
+    end
+    send_packet(flow_of(11), SHORT_LIMIT);
+    drain();
+    check_count("over-length", count_overlength - baseline, 1);
+    check_reports(ERR_OVERLENGTH, flow_of(10));
+
+    // a limit of one cuts at the head
+    cfg.max_pkt_len = len_t'(1);
+    flit = make_flit(flow_of(12), 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(12), 1'b1));
+    send(flit);
+    send(make_flit(flow_of(12), 1'b0, 1'b1));
+    send_packet(flow_of(13), 1);
+    drain();
+    check_count("over-length at the head", count_overlength - baseline, 2);
+    check_reports(ERR_OVERLENGTH, flow_of(12));
+    cfg.max_pkt_len = len_t'(MAX_PKT_LEN);
+    release_all();
+  endtask
+
+  task automatic test_xoff();
+    int baseline;
+    flow_t flow;
+    int writes;
+    baseline = count_xoff;
+    flow = flow_of(3);
+
+    // first presented within the lag, transferred after it
+    fill_free(MAX_PKT_LEN + CAP - 1, flow_of(int'(flow) + 1));
+    cfg.flow_cap = count_t'(CAP);
+    idle(NUM_FLOWS + 2);
+    send_packet(flow, CAP);
+    idle(0);
+    wait_xoff(flow);
+    writes = write_total;
+    fork
+      send_packet(flow, 1);
+      begin
+        repeat (XOFF_LAG + 3) @(negedge clk);
+        check_count("writes while ready is low", write_total - writes, 0);
+        release_packet();
+      end
+    join
+    drain();
+    check_count("xoff discards of a held head", count_xoff - baseline, 0);
+    check_no_reports();
+    release_all();
+
+    // crossbar reacting exactly XOFF_LAG cycles late: its last head comes one cycle after xoff rose
+    send_packet(flow, CAP);
+    idle(0);
+    wait_xoff(flow);
+    repeat (XOFF_LAG - 2) @(negedge clk);
+    send_packet(flow, 2);
+    drain();
+    check_count("xoff discards within the lag", count_xoff - baseline, 0);
+    release_all();
+
+    // first presented one cycle later
+    send_packet(flow, CAP);
+    idle(0);
+    wait_xoff(flow);
+    repeat (XOFF_LAG - 1) @(negedge clk);
+    send_packet(flow, 3, 1'b0);
+    drain();
+    check_count("xoff discards after the lag", count_xoff - baseline, 1);
+    check_reports(ERR_XOFF_DISCARD, flow);
+
+    // crossbar ignoring xoff, head right behind another packet
+    send_packet(flow_of(int'(flow) + 1), 1);
+    send_packet(flow, 1, 1'b0);
+    drain();
+    check_count("xoff discards", count_xoff - baseline, 2);
+    check_reports(ERR_XOFF_DISCARD, flow);
+
+    // xoff falls the cycle after the packet end
+    release_packet();
+    check_count("xoff after the release", int'(xbar_xoff[flow]), 0);
+    release_all();
+    cfg.flow_cap = count_t'(BUF_FLITS);
+    idle(NUM_FLOWS + 2);
+  endtask
+
+  // a tail written in the cycle another packet of its flow ends
+  task automatic test_same_cycle();
+    stored_packet_t packet;
+    xbar_flit_t flit;
+    flow_t flow;
+    flow = flow_of(2);
+    cfg.flow_cap = count_t'(CAP);
+    send_packet(flow, 3);
+    drain();
+    packet = stored_packets.pop_front();
+    flit   = make_flit(flow, 1'b1, 1'b1);
+    expected_writes.push_back(stored(flit, flow));
+    send(flit);
+    @(negedge clk);
+    xbar_valid = 1'b0;
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, stomp: 1'b0};
+    free_release = count_t'(packet.len);
+    check_count("tail write with the packet end", int'(ing_guard_pkt_in_valid_s1), 1);
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+    drain();
+    check_count("count after same-cycle update", int'(u_dut.flow_count[flow]), 1);
+    check_count("xoff after same-cycle update", int'(xbar_xoff[flow]), 0);
+    release_all();
+    cfg.flow_cap = count_t'(BUF_FLITS);
+  endtask
+
+  // backpressure and the admission reserve
+  task automatic test_backpressure();
+    xbar_flit_t flit;
+    int baseline;
+    int writes;
+    baseline = count_nospace;
+
+    // too few entries for a whole packet: the head waits
+    fill_free(MAX_PKT_LEN - 1, flow_of(6));
+    check_count("ready with too few entries", int'(xbar_ready), 0);
+    writes = write_total;
+    fork
+      send_packet(flow_of(4), 2);
+      begin
+        repeat (5) @(negedge clk);
+        check_count("writes under backpressure", write_total - writes, 0);
+        release_packet();
+      end
+    join
+    drain();
+    release_all();
+
+    // room for one packet: a head after a missing tail no longer fits
+    fill_free(MAX_PKT_LEN, flow_of(6));
+    check_count("ready with room for one packet", int'(xbar_ready), 1);
+    flit = make_flit(flow_of(4), 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(4)));
+    send(flit);
+    flit = make_flit(flow_of(4), 1'b0, 1'b0);
+    expected_writes.push_back(stored(flit, flow_of(4)));
+    send(flit);
+    expected_writes.push_back(stomp_flit(flow_of(4)));
+    send_packet(flow_of(5), 3, 1'b0);
+    drain();
+    check_count("nospace discards", count_nospace - baseline, 1);
+    check_reports(ERR_MISSING_TAIL, flow_of(4));
+    release_all();
+    send_packet(flow_of(5), 2);
+    drain();
+    release_all();
+  endtask
+
+  // a new cap reaches every flow through the sweep
+  task automatic test_cap_sweep();
+    flow_t flow;
+    flow = flow_t'(NUM_FLOWS - 1);
+    send_packet(flow, 2);
+    drain();
+    check_count("xoff before the cap change", int'(xbar_xoff[flow]), 0);
+    cfg.flow_cap = count_t'(2);
+    repeat (NUM_FLOWS + 1) @(negedge clk);
+    check_count("xoff after the sweep", int'(xbar_xoff[flow]), 1);
+    check_count("flows off after the sweep", $countones(xbar_xoff), 1);
+    cfg.flow_cap = count_t'(0);
+    repeat (NUM_FLOWS + 1) @(negedge clk);
+    check_count("flows off with a cap of zero", $countones(xbar_xoff), NUM_FLOWS);
+    cfg.flow_cap = count_t'(BUF_FLITS);
+    repeat (NUM_FLOWS + 1) @(negedge clk);
+    release_all();
+    check_count("flows off at the end", $countones(xbar_xoff), 0);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    errors = 0;
+    write_total = 0;
+    packet_flits = 0;
+    head_written_q = 1'b0;
+    count_flit_in = 0;
+    count_pkt_in = 0;
+    count_parity = 0;
+    count_headless = 0;
+    count_xoff = 0;
+    count_nospace = 0;
+    count_overlength = 0;
+    count_missing_tail = 0;
+    stall_cycles = 0;
+    cfg = '0;
+    cfg.flow_cap = count_t'(FLOW_CAP_RESET);
+    cfg.max_pkt_len = len_t'(MAX_PKT_LEN);
+    xbar_valid = 1'b0;
+    xbar_flit = '0;
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    fbuf_pkt_end_s3 = '0;
+    free_release = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    $display("%0t test_basic", $time);
+    test_basic();
+    $display("%0t test_parity", $time);
+    test_parity();
+    $display("%0t test_headless", $time);
+    test_headless();
+    $display("%0t test_missing_tail", $time);
+    test_missing_tail();
+    $display("%0t test_overlength", $time);
+    test_overlength();
+    $display("%0t test_xoff", $time);
+    test_xoff();
+    $display("%0t test_same_cycle", $time);
+    test_same_cycle();
+    $display("%0t test_backpressure", $time);
+    test_backpressure();
+    $display("%0t test_cap_sweep", $time);
+    test_cap_sweep();
+
+    check_count("flit_in events", count_flit_in, write_total);
+    check_count("free entries at the end", int'(fbuf_free_count), BUF_FLITS);
+    $display("flits stored %0d, packets %0d", count_flit_in, count_pkt_in);
+    if (errors == 0) begin
+      $display("TEST ingress PASSED");
+    end else begin
+      $error("TEST ingress FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

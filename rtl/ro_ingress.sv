@@ -1,0 +1,540 @@
+module ro_ingress
+  import ro_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    // only the cap and the packet length limit apply at intake
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic                       xbar_valid,
+    input  xbar_flit_t                 xbar_flit,
+    output logic                       xbar_ready,
+    output logic       [NUM_FLOWS-1:0] xbar_xoff,
+
+    output logic       ing_fbuf_write_valid_s1,
+    output buf_write_t ing_fbuf_write_s1,
+    input  addr_t      fbuf_ing_write_addr_s1,
+    input  count_t     fbuf_free_count,
+
+    output logic     ing_sched_lookup_valid_s1,
+    output flow_t    ing_sched_lookup_flow_s1,
+    output logic     ing_sched_arrival_valid_s2,
+    output arrival_t ing_sched_arrival_s2,
+
+    input logic     fbuf_pkt_end_valid_s3,
+    // a stomped packet still leaves the buffer, so its stomp mark does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkt_end_t fbuf_pkt_end_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic    ing_guard_pkt_in_valid_s1,
+    output pkt_in_t ing_guard_pkt_in_s1,
+    output count_t  ing_guard_open_count,
+
+    output logic        ing_guard_err_valid,
+    output err_report_t ing_guard_err,
+    output tm_events_t  ing_events
+);
+
+  localparam int ROOM_W = COUNT_W + 1;
+  localparam int ARRAY_BITS_MAX = 4096;
+  localparam int COUNT_BANK_FLOWS_FIT = 1 << ($clog2(ARRAY_BITS_MAX / COUNT_W + 1) - 1);
+  localparam int COUNT_BANK_FLOWS =
+      (COUNT_BANK_FLOWS_FIT < NUM_FLOWS) ? COUNT_BANK_FLOWS_FIT : NUM_FLOWS;
+  localparam int COUNT_BANKS = NUM_FLOWS / COUNT_BANK_FLOWS;
+  localparam int COUNT_INDEX_W = $clog2(COUNT_BANK_FLOWS);
+
+  localparam int NUM_REPORTS = 5;
+  localparam int REPORT_MISSING_TAIL = 0;
+  localparam int REPORT_OVERLENGTH = 1;
+  localparam int REPORT_HEADLESS = 2;
+  localparam int REPORT_XOFF = 3;
+  localparam int REPORT_PARITY = 4;
+
+  typedef enum logic [1:0] {
+    INTAKE_IDLE = 2'd0,
+    INTAKE_OPEN = 2'd1,
+    INTAKE_DROP = 2'd2
+  } intake_state_e;
+
+  // intake state
+  intake_state_e intake_state_q;
+  intake_state_e intake_state_d;
+  flow_t intake_flow_q;
+  len_t intake_len_q;
+  len_t intake_len_d;
+  logic intake_en;
+  logic headless_run_q;
+  logic headless_run_d;
+  logic packet_open;
+  logic packet_drop;
+  logic packet_after;
+
+  // transfer decode
+  logic xbar_transfer;
+  logic xbar_head;
+  logic xbar_tail;
+  logic xbar_held_q;
+  logic xbar_held_xoff_q;
+  logic xbar_held_xoff_en;
+  logic [NUM_FLOWS-1:0] xoff_window;
+  logic xoff_window_flow;
+  logic head_xoff;
+  logic head_room;
+  logic head_admit;
+  logic head_drop_xoff;
+  logic head_drop_nospace;
+  logic head_missing_tail;
+  logic body_store;
+  logic flit_headless;
+  logic flit_store;
+  logic flit_cut;
+  logic flit_at_limit;
+  logic head_at_limit;
+  logic body_at_limit;
+  logic stomp_store;
+  flow_t flit_flow;
+  logic xbar_ready_d;
+  logic [1:0] store_count;
+  logic [1:0] pending_count_s1;
+  logic [2:0] buf_room;
+
+  // stage 1
+  logic flit_valid_s1;
+  logic flit_valid_d;
+  logic stomp_valid_s1;
+  logic stomp_valid_d;
+  logic s1_hold;
+  xbar_flit_t flit_s1;
+  logic flit_cut_s1;
+  flow_t stomp_flow_s1;
+  logic write_flit_s1;
+  logic write_tail_s1;
+  logic [NUM_WORDS-1:0] parity_bad_s1;
+  logic parity_error_s1;
+  len_t open_len_q;
+  len_t open_len_d;
+
+  // per-flow flit counts
+  count_t flow_count[NUM_FLOWS];
+  logic count_in_valid;
+  flow_t count_in_flow;
+  logic count_end_valid;
+  flow_t count_end_flow;
+  logic count_same_flow;
+  count_t count_in_value;
+  count_t count_end_value;
+  flow_t sweep_flow_q;
+  logic [XOFF_LAG-1:0][NUM_FLOWS-1:0] xoff_history_q;
+
+  // events and reports
+  tm_events_t events_d;
+  logic [NUM_REPORTS-1:0] report_raise;
+  logic [NUM_REPORTS-1:0] report_load;
+  logic [NUM_REPORTS-1:0] report_pick;
+  logic [NUM_REPORTS-1:0] report_pending_q;
+  logic [NUM_REPORTS-1:0] report_pending_d;
+  err_report_t report_new[NUM_REPORTS];
+  err_report_t report_slot_q[NUM_REPORTS];
+  err_report_t report_out;
+
+  assign packet_open = intake_state_q == INTAKE_OPEN;
+  assign packet_drop = intake_state_q == INTAKE_DROP;
+
+  assign xbar_transfer = xbar_valid && xbar_ready;
+  assign xbar_head = xbar_flit.head;
+  assign xbar_tail = xbar_flit.tail;
+
+  // xoff window of the presented head
+  always_comb begin
+    xoff_window = xbar_xoff;
+    for (int lag = 0; lag < XOFF_LAG; lag++) begin
+      xoff_window = xoff_window & xoff_history_q[lag];
+    end
+  end
+
+  assign xoff_window_flow = xoff_window[xbar_flit.flow];
+  assign xbar_held_xoff_en = !xbar_held_q;
+  assign head_xoff = xbar_held_q ? xbar_held_xoff_q : xoff_window_flow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_held_q <= 1'b0;
+    end else begin
+      xbar_held_q <= xbar_valid && !xbar_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_held_xoff_q <= 1'b0;
+    end else if (xbar_held_xoff_en) begin
+      xbar_held_xoff_q <= xoff_window_flow;
+    end
+  end
+
+  // room left once every accepted flit is written
+  assign pending_count_s1 = {1'b0, stomp_valid_s1 || flit_valid_s1} + {1'b0, s1_hold};
+
+  always_comb begin
+    for (int extra = 0; extra < 3; extra++) begin
+      buf_room[extra] = {1'b0, fbuf_free_count} >=
+          ROOM_W'(MAX_PKT_LEN + extra) + ROOM_W'(pending_count_s1);
+    end
+  end
+
+  // classify the transferred flit
+  assign head_missing_tail = xbar_transfer && xbar_head && (packet_open || packet_drop);
+  assign stomp_store = xbar_transfer && xbar_head && packet_open;
+  assign head_room = stomp_store ? buf_room[1] : buf_room[0];
+  assign head_drop_xoff = xbar_transfer && xbar_head && head_xoff;
+  assign head_drop_nospace = xbar_transfer && xbar_head && !head_xoff && !head_room;
+  assign head_admit = xbar_transfer && xbar_head && !head_xoff && head_room;
+  assign body_store = xbar_transfer && !xbar_head && packet_open;
+  assign flit_headless = xbar_transfer && !xbar_head && intake_state_q == INTAKE_IDLE;
+  assign flit_store = head_admit || body_store;
+  assign flit_flow = xbar_head ? xbar_flit.flow : intake_flow_q;
+
+  // over-length cut
+  assign head_at_limit = cfg.max_pkt_len <= len_t'(1);
+  assign body_at_limit = (intake_len_q + len_t'(1) >= cfg.max_pkt_len) ||
+      (intake_len_q + len_t'(1) >= len_t'(MAX_PKT_LEN));
+  assign flit_at_limit = xbar_head ? head_at_limit : body_at_limit;
+  assign flit_cut = flit_store && !xbar_tail && flit_at_limit;
+
+  always_comb begin
+    intake_state_d = intake_state_q;
+    intake_len_d   = intake_len_q;
+    if (xbar_head) begin
+      intake_len_d = len_t'(1);
+      if (xbar_tail) begin
+        intake_state_d = INTAKE_IDLE;
+      end else if (head_admit && !flit_cut) begin
+        intake_state_d = INTAKE_OPEN;
+      end else begin
+        intake_state_d = INTAKE_DROP;
+      end
+    end else if (packet_open || packet_drop) begin
+      intake_len_d = intake_len_q + len_t'(body_store);
+      if (xbar_tail) begin
+        intake_state_d = INTAKE_IDLE;
+      end else if (flit_cut) begin
+        intake_state_d = INTAKE_DROP;
+      end
+    end
+  end
+
+  assign intake_en = xbar_transfer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_state_q <= INTAKE_IDLE;
+      intake_len_q   <= '0;
+    end else if (intake_en) begin
+      intake_state_q <= intake_state_d;
+      intake_len_q   <= intake_len_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_flow_q <= '0;
+    end else if (xbar_transfer && xbar_head) begin
+      intake_flow_q <= xbar_flit.flow;
+    end
+  end
+
+  assign headless_run_d = flit_headless || (headless_run_q && !(xbar_transfer && xbar_head));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headless_run_q <= 1'b0;
+    end else begin
+      headless_run_q <= headless_run_d;
+    end
+  end
+
+  // crossbar ready
+  // Ready drops for one cycle after a missing tail because stage 1 then owes two writes (the stomp
+  // flit and the new head) and the stage 1 register is the only skid slot.
+  assign store_count  = {1'b0, flit_store} + {1'b0, stomp_store};
+  assign packet_after = intake_en ? intake_state_d != INTAKE_IDLE : intake_state_q != INTAKE_IDLE;
+  assign xbar_ready_d = !(flit_store && stomp_store) && (packet_after || buf_room[store_count]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_ready <= 1'b0;
+    end else begin
+      xbar_ready <= xbar_ready_d;
+    end
+  end
+
+  // stage 1 register, also the skid slot behind a stomp flit
+  assign s1_hold = stomp_valid_s1 && flit_valid_s1;
+  assign flit_valid_d = s1_hold || flit_store;
+  assign stomp_valid_d = !s1_hold && stomp_store;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_valid_s1  <= 1'b0;
+      stomp_valid_s1 <= 1'b0;
+    end else begin
+      flit_valid_s1  <= flit_valid_d;
+      stomp_valid_s1 <= stomp_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flit_store) begin
+      flit_s1.data <= xbar_flit.data;
+      flit_s1.parity <= xbar_flit.parity;
+      flit_s1.head <= xbar_head;
+      flit_s1.tail <= xbar_tail || flit_cut;
+      flit_s1.flow <= flit_flow;
+      flit_cut_s1 <= flit_cut;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stomp_store) begin
+      stomp_flow_s1 <= intake_flow_q;
+    end
+  end
+
+  // parity
+  always_comb begin
+    for (int word = 0; word < NUM_WORDS; word++) begin
+      parity_bad_s1[word] = ^{flit_s1.data[word*WORD_W+:WORD_W], flit_s1.parity[word]};
+    end
+  end
+
+  assign write_flit_s1 = flit_valid_s1 && !stomp_valid_s1;
+  assign parity_error_s1 = write_flit_s1 && |parity_bad_s1;
+
+  // buffer write
+  assign ing_fbuf_write_valid_s1 = flit_valid_s1 || stomp_valid_s1;
+  assign write_tail_s1 = stomp_valid_s1 || flit_s1.tail;
+
+  always_comb begin
+    if (stomp_valid_s1) begin
+      ing_fbuf_write_s1.data   = '0;
+      ing_fbuf_write_s1.flow   = stomp_flow_s1;
+      ing_fbuf_write_s1.head   = 1'b0;
+      ing_fbuf_write_s1.tail   = 1'b1;
+      ing_fbuf_write_s1.poison = 1'b0;
+      ing_fbuf_write_s1.stomp  = 1'b1;
+    end else begin
+      ing_fbuf_write_s1.data   = flit_s1.data;
+      ing_fbuf_write_s1.flow   = flit_s1.flow;
+      ing_fbuf_write_s1.head   = flit_s1.head;
+      ing_fbuf_write_s1.tail   = flit_s1.tail;
+      ing_fbuf_write_s1.poison = |parity_bad_s1;
+      ing_fbuf_write_s1.stomp  = flit_cut_s1;
+    end
+  end
+
+  // open packet length
+  assign open_len_d = write_tail_s1 ? '0 : open_len_q + len_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_len_q <= '0;
+    end else if (ing_fbuf_write_valid_s1) begin
+      open_len_q <= open_len_d;
+    end
+  end
+
+  assign ing_guard_open_count = count_t'(open_len_q);
+  assign ing_guard_pkt_in_valid_s1 = ing_fbuf_write_valid_s1 && write_tail_s1;
+  assign ing_guard_pkt_in_s1.flow = ing_fbuf_write_s1.flow;
+  assign ing_guard_pkt_in_s1.len = open_len_q + len_t'(1);
+
+  // scheduler lookup and arrival
+  assign ing_sched_lookup_valid_s1 = write_flit_s1 && flit_s1.head;
+  assign ing_sched_lookup_flow_s1 = flit_s1.flow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_sched_arrival_valid_s2 <= 1'b0;
+    end else begin
+      ing_sched_arrival_valid_s2 <= ing_sched_lookup_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_sched_lookup_valid_s1) begin
+      ing_sched_arrival_s2.flow <= flit_s1.flow;
+      ing_sched_arrival_s2.head_addr <= fbuf_ing_write_addr_s1;
+      ing_sched_arrival_s2.single <= flit_s1.tail;
+    end
+  end
+
+  // flit counts per flow
+  assign count_in_valid = ing_guard_pkt_in_valid_s1;
+  assign count_in_flow = ing_guard_pkt_in_s1.flow;
+  assign count_end_valid = fbuf_pkt_end_valid_s3;
+  assign count_end_flow = fbuf_pkt_end_s3.flow;
+  assign count_same_flow = count_in_valid && count_end_valid && count_in_flow == count_end_flow;
+
+  assign count_in_value = flow_count[count_in_flow] + count_t'(ing_guard_pkt_in_s1.len) -
+      (count_same_flow ? count_t'(fbuf_pkt_end_s3.len) : '0);
+  assign count_end_value = flow_count[count_end_flow] - count_t'(fbuf_pkt_end_s3.len);
+
+  for (genvar bank = 0; bank < COUNT_BANKS; bank++) begin : g_count_bank
+    localparam flow_t BankBase = flow_t'(bank * COUNT_BANK_FLOWS);
+    localparam flow_t BankMask = flow_t'(COUNT_BANK_FLOWS - 1);
+
+    count_t count_q[COUNT_BANK_FLOWS];
+    logic in_write;
+    logic end_write;
+
+    assign in_write = count_in_valid && (count_in_flow & ~BankMask) == BankBase;
+    assign end_write = count_end_valid && !count_same_flow &&
+        (count_end_flow & ~BankMask) == BankBase;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int index = 0; index < COUNT_BANK_FLOWS; index++) begin
+          count_q[index] <= '0;
+        end
+      end else begin
+        if (end_write) begin
+          count_q[count_end_flow[COUNT_INDEX_W-1:0]] <= count_end_value;
+        end
+        if (in_write) begin
+          count_q[count_in_flow[COUNT_INDEX_W-1:0]] <= count_in_value;
+        end
+      end
+    end
+
+    for (genvar index = 0; index < COUNT_BANK_FLOWS; index++) begin : g_read
+      assign flow_count[bank*COUNT_BANK_FLOWS+index] = count_q[index];
+    end
+  end
+
+  // xoff, the two updated flows plus one swept flow a cycle
+  // The sweep never stops, so a new cap reaches every flow within NUM_FLOWS cycles without a
+  // change detector. An update of the swept flow in the same cycle wins because it is written last.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_flow_q <= '0;
+    end else begin
+      sweep_flow_q <= sweep_flow_q + flow_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_xoff <= '0;
+    end else begin
+      xbar_xoff[sweep_flow_q] <= flow_count[sweep_flow_q] >= cfg.flow_cap;
+      if (count_end_valid) begin
+        xbar_xoff[count_end_flow] <= count_end_value >= cfg.flow_cap;
+      end
+      if (count_in_valid) begin
+        xbar_xoff[count_in_flow] <= count_in_value >= cfg.flow_cap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xoff_history_q <= '0;
+    end else begin
+      xoff_history_q <= {xoff_history_q[XOFF_LAG-2:0], xbar_xoff};
+    end
+  end
+
+  // events
+  always_comb begin
+    events_d = '0;
+    events_d.flit_in = ing_fbuf_write_valid_s1;
+    events_d.pkt_in = ing_guard_pkt_in_valid_s1;
+    events_d.parity_error = parity_error_s1;
+    events_d.discard_xoff = head_drop_xoff;
+    events_d.discard_nospace = head_drop_nospace;
+    events_d.discard_headless = flit_headless;
+    events_d.overlength = flit_cut;
+    events_d.missing_tail = head_missing_tail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_events <= '0;
+    end else begin
+      ing_events <= events_d;
+    end
+  end
+
+  // error reports
+  always_comb begin
+    report_raise = '0;
+    report_raise[REPORT_MISSING_TAIL] = head_missing_tail;
+    report_raise[REPORT_OVERLENGTH] = flit_cut;
+    report_raise[REPORT_HEADLESS] = flit_headless && !headless_run_q;
+    report_raise[REPORT_XOFF] = head_drop_xoff;
+    report_raise[REPORT_PARITY] = parity_error_s1;
+
+    report_new[REPORT_MISSING_TAIL] = '{
+        err_type: ERR_MISSING_TAIL,
+        flow : intake_flow_q,
+        info: '0
+    };
+    report_new[REPORT_OVERLENGTH] = '{err_type: ERR_OVERLENGTH, flow : flit_flow, info: '0};
+    report_new[REPORT_HEADLESS] = '{err_type: ERR_HEADLESS, flow : xbar_flit.flow, info: '0};
+    report_new[REPORT_XOFF] = '{err_type: ERR_XOFF_DISCARD, flow : xbar_flit.flow, info: '0};
+    report_new[REPORT_PARITY] = '{
+        err_type: ERR_PARITY,
+        flow : flit_s1.flow,
+        info: 16'(parity_bad_s1)
+    };
+  end
+
+  // Reports wait in one slot per type and leave one a cycle, rarest type first, so a storm of
+  // parity errors cannot hide a framing error. A report whose slot is still full is dropped.
+  always_comb begin
+    report_pick = '0;
+    report_out  = report_slot_q[0];
+    for (int slot = NUM_REPORTS - 1; slot >= 0; slot--) begin
+      if (report_pending_q[slot]) begin
+        report_pick = '0;
+        report_pick[slot] = 1'b1;
+        report_out = report_slot_q[slot];
+      end
+    end
+  end
+
+  assign report_load = report_raise & (~report_pending_q | report_pick);
+  assign report_pending_d = (report_pending_q & ~report_pick) | report_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_pending_q <= '0;
+    end else begin
+      report_pending_q <= report_pending_d;
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_REPORTS; slot++) begin : g_report_slot
+    always_ff @(posedge clk) begin
+      if (report_load[slot]) begin
+        report_slot_q[slot] <= report_new[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_guard_err_valid <= 1'b0;
+      ing_guard_err <= '0;
+    end else begin
+      ing_guard_err_valid <= |report_pending_q;
+      if (|report_pending_q) begin
+        ing_guard_err <= report_out;
+      end
+    end
+  end
+
+endmodule
