@@ -66,6 +66,27 @@ module tb_fbuf;
       .fbuf_events               (fbuf_events)
   );
 
+  // codec on its own, for the exhaustive error patterns
+  logic [WORD_W-1:0] codec_data;
+  logic [ECC_W-1:0] codec_check;
+  logic [CODE_W-1:0] codec_received;
+  logic [WORD_W-1:0] codec_corrected_data;
+  logic codec_corrected;
+  logic codec_uncorrectable;
+
+  ro_secded_enc u_codec_enc (
+      .data (codec_data),
+      .check(codec_check)
+  );
+
+  ro_secded_dec u_codec_dec (
+      .data          (codec_received[WORD_W-1:0]),
+      .check         (codec_received[CODE_W-1:WORD_W]),
+      .corrected_data(codec_corrected_data),
+      .corrected     (codec_corrected),
+      .uncorrectable (codec_uncorrectable)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -647,6 +668,37 @@ module tb_fbuf;
     repeat (BUF_FLITS + 8) step();
   endtask
 
+  task automatic check_codec(logic [CODE_W-1:0] error, bit expect_corrected,
+                             bit expect_uncorrectable);
+    codec_received = {codec_check, codec_data} ^ error;
+    #1;
+    if (codec_corrected !== expect_corrected || codec_uncorrectable !== expect_uncorrectable ||
+        (!expect_uncorrectable && codec_corrected_data !== codec_data)) begin
+      fail($sformatf(
+           "codec: data %h error %h gives corrected %0b uncorrectable %0b",
+           codec_data,
+           error,
+           codec_corrected,
+           codec_uncorrectable
+           ));
+    end
+  endtask
+
+  // every single and double error pattern over a few data words
+  task automatic run_codec();
+    for (int word = 0; word < 12; word++) begin
+      codec_data = (word == 0) ? '0 : (word == 1) ? '1 : {$urandom, $urandom};
+      #1;
+      check_codec('0, 1'b0, 1'b0);
+      for (int first = 0; first < CODE_W; first++) begin
+        check_codec(CODE_W'(1) << first, 1'b1, 1'b0);
+        for (int second = first + 1; second < CODE_W; second++) begin
+          check_codec((CODE_W'(1) << first) | (CODE_W'(1) << second), 1'b0, 1'b1);
+        end
+      end
+    end
+  endtask
+
   task automatic run_phase(phase_e next_phase, int length);
     set_phase(next_phase);
     repeat (length) step();
@@ -686,6 +738,9 @@ module tb_fbuf;
       "fbuf_lone": begin
         run_phase(PHASE_LONE, 2000);
         run_phase(PHASE_LONE_GAPS, 2000);
+      end
+      "fbuf_secded": begin
+        run_codec();
       end
       "fbuf_corner": begin
         run_own_successor();
@@ -731,7 +786,7 @@ module tb_fbuf;
     if (lone_cycles > 0 && lone_sent * 100 < lone_cycles * 90) begin
       fail($sformatf("lone flow sent %0d flits in %0d cycles", lone_sent, lone_cycles));
     end
-    if (test != "fbuf_corner" && (pop_empty_appended == 0 || pop_one_appended == 0 ||
+    if (test != "fbuf_corner" && test != "fbuf_secded" && (pop_empty_appended == 0 || pop_one_appended == 0 ||
                                   cut_through == 0 || next_cycle_reads == 0)) begin
       fail("same-cycle append and pop or cut-through not exercised");
     end
