@@ -24,7 +24,7 @@ module ro_fbuf_read
     output count_t                read_count
 );
 
-  // packet in service; while waiting for the next flit, current_addr keeps the flit just read
+  // while the engine waits for the next flit, current_addr_q holds the flit just read
   logic  active_q;
   logic  active_d;
   logic  ready_q;
