@@ -7,6 +7,11 @@ rtl/common/ro_crc8.sv
 rtl/mem/ro_ram_sp.sv
 rtl/mem/ro_ram_1r1w.sv
 rtl/ro_ingress.sv
+rtl/ro_fbuf_array.sv
+rtl/ro_fbuf_alloc.sv
+rtl/ro_fbuf_link.sv
+rtl/ro_fbuf_pq.sv
+rtl/ro_fbuf_read.sv
 rtl/ro_fbuf.sv
 rtl/ro_flowtab.sv
 rtl/ro_alist.sv
