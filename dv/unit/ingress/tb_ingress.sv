@@ -557,7 +557,6 @@ module tb_ingress;
 
   // backpressure and the admission reserve
   task automatic test_backpressure();
-    xbar_flit_t flit;
     int baseline;
     int writes;
     baseline = count_nospace;
@@ -577,16 +576,32 @@ module tb_ingress;
     drain();
     release_all();
 
-    // room for one packet: a head after a missing tail no longer fits
-    fill_free(MAX_PKT_LEN, flow_of(6));
-    check_count("ready with room for one packet", int'(xbar_ready), 1);
-    flit = make_flit(flow_of(4), 1'b1, 1'b0);
-    expected_writes.push_back(stored(flit, flow_of(4)));
-    send(flit);
-    flit = make_flit(flow_of(4), 1'b0, 1'b0);
-    expected_writes.push_back(stored(flit, flow_of(4)));
-    send(flit);
-    expected_writes.push_back(stomp_flit(flow_of(4)));
+    // a missing tail leaves exactly one packet of room: the new head fits, the next one waits
+    fill_free(MAX_PKT_LEN + 3, flow_of(6));
+    open_and_stomp(flow_of(4));
+    send_packet(flow_of(5), 1);
+    idle(3);
+    check_count("ready without room", int'(xbar_ready), 0);
+    writes = write_total;
+    fork
+      begin
+        send_packet(flow_of(7), 1);
+        idle(0);
+      end
+      begin
+        repeat (5) @(negedge clk);
+        check_count("writes without room", write_total - writes, 0);
+        release_packet();
+      end
+    join
+    drain();
+    check_count("nospace discards with exact room", count_nospace - baseline, 0);
+    check_reports(ERR_MISSING_TAIL, flow_of(4));
+    release_all();
+
+    // one entry less: the head after the missing tail is discarded
+    fill_free(MAX_PKT_LEN + 2, flow_of(6));
+    open_and_stomp(flow_of(4));
     send_packet(flow_of(5), 3, 1'b0);
     drain();
     check_count("nospace discards", count_nospace - baseline, 1);
@@ -595,6 +610,18 @@ module tb_ingress;
     send_packet(flow_of(5), 2);
     drain();
     release_all();
+  endtask
+
+  // two flits of an open packet, closed by a stomp flit when the next head comes
+  task automatic open_and_stomp(input flow_t flow);
+    xbar_flit_t flit;
+    flit = make_flit(flow, 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow));
+    send(flit);
+    flit = make_flit(flow, 1'b0, 1'b0);
+    expected_writes.push_back(stored(flit, flow));
+    send(flit);
+    expected_writes.push_back(stomp_flit(flow));
   endtask
 
   // a new cap reaches every flow through the sweep
@@ -645,23 +672,23 @@ module tb_ingress;
     rst_n = 1'b1;
     @(negedge clk);
 
-    $display("%0t test_basic", $time);
+    $display("%0t: basic", $time);
     test_basic();
-    $display("%0t test_parity", $time);
+    $display("%0t: parity", $time);
     test_parity();
-    $display("%0t test_headless", $time);
+    $display("%0t: headless", $time);
     test_headless();
-    $display("%0t test_missing_tail", $time);
+    $display("%0t: missing_tail", $time);
     test_missing_tail();
-    $display("%0t test_overlength", $time);
+    $display("%0t: overlength", $time);
     test_overlength();
-    $display("%0t test_xoff", $time);
+    $display("%0t: xoff", $time);
     test_xoff();
-    $display("%0t test_same_cycle", $time);
+    $display("%0t: same_cycle", $time);
     test_same_cycle();
-    $display("%0t test_backpressure", $time);
+    $display("%0t: backpressure", $time);
     test_backpressure();
-    $display("%0t test_cap_sweep", $time);
+    $display("%0t: cap_sweep", $time);
     test_cap_sweep();
 
     check_count("flit_in events", count_flit_in, write_total);
