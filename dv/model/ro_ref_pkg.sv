@@ -492,6 +492,7 @@ package ro_ref_pkg;
     int latency_samples;
     int util_cycles;
     int util_busy;
+    bit util_counted;
     bit grfb_restricted;
     bit grfb_allowed[int];
     int grfb_list[$];
@@ -646,6 +647,7 @@ package ro_ref_pkg;
         return;
       end
 
+      util_counted = utilization_cycle();
       if (s.apb_done) observe_apb(s);
       if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
       check_link(s);
@@ -658,8 +660,11 @@ package ro_ref_pkg;
         sched_next++;
       end
       check_xoff(now - TAIL_READ_LEAD);
-      measure_utilization(s);
-      if (s.xbar_valid && s.xbar_ready || s.link_valid || s.ack_valid) last_activity = now;
+      if (util_counted) begin
+        util_cycles++;
+        if (s.link_valid) util_busy++;
+      end
+      if (s.xbar_valid && s.xbar_ready || s.link_valid) last_activity = now;
       check_irq(s);
       prune();
     endfunction
@@ -743,7 +748,8 @@ package ro_ref_pkg;
           store_flit(open_packet, closing);
           added_tail = 1;
         end else if (discard_rest) begin
-          note(1, "head ends the discard of the previous packet");
+          note(1, "head ends the discard of the previous packet, missing tail may be counted");
+          counter_high[CNT_MISSING_TAIL]++;
         end
         discard_rest = 0;
         packet_flits = 1;
@@ -1127,9 +1133,11 @@ package ro_ref_pkg;
       if (credits > LINK_CREDITS) fail($sformatf("credit returns bring the count to %0d", credits));
       if (s.ack_valid) begin
         if (s.ack.check != ack_check(s.ack.nak, s.ack.seq)) begin
+          last_activity = now;
           count_event(CNT_ACK_DAMAGED, now);
           note(1, "damaged acknowledge");
         end else if (s.ack.nak) begin
+          last_activity = now;
           count_event(CNT_NAK, now);
           note(1, $sformatf("NAK of seq %0d", s.ack.seq));
         end else begin
@@ -1348,15 +1356,12 @@ package ro_ref_pkg;
     // Utilization counts the cycles in which a stored flit has waited at least the idle-port
     // latency and a credit and a replay slot are certain to be visible to the port (returns
     // and acknowledges 5 or more cycles old). The measure is link_valid over those cycles.
-    function void measure_utilization(tm_sample_t s);
+    function bit utilization_cycle();
       int oldest;
-      if (unsent_by_cycle.num() == 0) return;
+      if (unsent_by_cycle.num() == 0) return 0;
       void'(unsent_by_cycle.first(oldest));
-      if (oldest > now - IDLE_LATENCY) return;
-      if (credit_view(now) + (s.link_valid ? 1 : 0) <= 0) return;
-      if (window_view(now) + (s.link_valid ? 1 : 0) <= 0) return;
-      util_cycles++;
-      if (s.link_valid) util_busy++;
+      if (oldest > now - IDLE_LATENCY) return 0;
+      return credit_view(now) > 0 && window_view(now) > 0;
     endfunction
 
     // registers
@@ -1402,7 +1407,9 @@ package ro_ref_pkg;
       bit compare = 1;
 
       if (offset[1:0] != 2'b00) begin
-        note(1, $sformatf("APB access to unaligned address %h not checked", offset));
+        if (!s.apb_slverr) fail($sformatf("APB access to unaligned %h without pslverr", offset));
+        if (!s.apb_write && s.apb_rdata != '0)
+          fail($sformatf("APB read of unaligned %h returns %h", offset, s.apb_rdata));
         return;
       end
 
@@ -1625,6 +1632,11 @@ package ro_ref_pkg;
 
     function void grfb_add(int flow);
       grfb_tracked[flow] = 1;
+      foreach (grfb_list[k]) begin
+        int j = grfb_list[k];
+        if (flow_backlog.exists(j) && flow_backlog[j] > 0)
+          grfb_low[pair_key(flow, j)] = grfb_norm(flow) - grfb_norm(j);
+      end
       grfb_list.push_back(flow);
     endfunction
 
