@@ -1,3 +1,4 @@
+dv/checkers/ro_ingress_checker.sv
 dv/checkers/ro_fbuf_checker.sv
 dv/checkers/ro_egress_checker.sv
 dv/checkers/ro_guard_checker.sv
