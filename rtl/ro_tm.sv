@@ -158,7 +158,128 @@ module ro_tm
   );
 
   // scheduler: ro_ebrr with its tables ro_flowtab and ro_alist
-  // @@SCHED@@
+  logic                 flowtab_ebrr_arrival_fresh_s2;
+  round_t               flowtab_ebrr_arrival_ec_s2;
+  logic                 flowtab_ebrr_arrival_parity_error_s2;
+  logic                 ebrr_flowtab_activate_valid_s2;
+  flow_t                ebrr_flowtab_activate_flow_s2;
+  logic                 ebrr_flowtab_charge_valid_s2;
+  flow_t                ebrr_flowtab_charge_flow_s2;
+  credit_t              ebrr_flowtab_charge_credit_s2;
+  round_t               ebrr_flowtab_charge_ec_s2;
+  logic                 ebrr_flowtab_select_valid_s2;
+  flow_t                ebrr_flowtab_select_flow_s2;
+  credit_t              flowtab_ebrr_select_credit_s3;
+  quantum_t             flowtab_ebrr_select_phi_s3;
+  logic                 flowtab_ebrr_select_fresh_s3;
+  logic                 flowtab_ebrr_select_parity_error_s3;
+  round_t               ebrr_flowtab_round;
+  logic [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle;
+  logic                 flowtab_ebrr_sweep_parity_error;
+  flow_t                flowtab_ebrr_sweep_flow;
+  logic                 ebrr_alist_activate_valid_s2;
+  flow_t                ebrr_alist_activate_flow_s2;
+  list_t                ebrr_alist_activate_list_s2;
+  logic                 ebrr_alist_requeue_valid_s2;
+  flow_t                ebrr_alist_requeue_flow_s2;
+  list_t                ebrr_alist_requeue_list_s2;
+  logic                 ebrr_alist_dequeue_valid_s2;
+  list_t                ebrr_alist_dequeue_list_s2;
+  flow_t                alist_ebrr_dequeue_flow_s2;
+  logic [NUM_LISTS-1:0] alist_ebrr_occupied;
+
+  ro_ebrr u_ebrr (
+    .clk                                 (clk),
+    .rst_n                               (rst_sync_n),
+    .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
+    .ing_sched_arrival_s2                (ing_sched_arrival_s2),
+    .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
+    .sched_fbuf_append_s2                (sched_fbuf_append_s2),
+    .sched_fbuf_pop_valid_s2             (sched_fbuf_pop_valid_s2),
+    .sched_fbuf_pop_flow_s2              (sched_fbuf_pop_flow_s2),
+    .fbuf_sched_pop_last_s2              (fbuf_sched_pop_last_s2),
+    .fbuf_sched_need_s2                  (fbuf_sched_need_s2),
+    .fbuf_pkt_end_valid_s3               (fbuf_pkt_end_valid_s3),
+    .fbuf_pkt_end_s3                     (fbuf_pkt_end_s3),
+    .flowtab_ebrr_arrival_fresh_s2       (flowtab_ebrr_arrival_fresh_s2),
+    .flowtab_ebrr_arrival_ec_s2          (flowtab_ebrr_arrival_ec_s2),
+    .flowtab_ebrr_arrival_parity_error_s2(flowtab_ebrr_arrival_parity_error_s2),
+    .ebrr_flowtab_activate_valid_s2      (ebrr_flowtab_activate_valid_s2),
+    .ebrr_flowtab_activate_flow_s2       (ebrr_flowtab_activate_flow_s2),
+    .ebrr_flowtab_charge_valid_s2        (ebrr_flowtab_charge_valid_s2),
+    .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
+    .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
+    .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
+    .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+    .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
+    .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
+    .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
+    .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+    .ebrr_flowtab_round                  (ebrr_flowtab_round),
+    .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
+    .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
+    .flowtab_ebrr_sweep_flow             (flowtab_ebrr_sweep_flow),
+    .ebrr_alist_activate_valid_s2        (ebrr_alist_activate_valid_s2),
+    .ebrr_alist_activate_flow_s2         (ebrr_alist_activate_flow_s2),
+    .ebrr_alist_activate_list_s2         (ebrr_alist_activate_list_s2),
+    .ebrr_alist_requeue_valid_s2         (ebrr_alist_requeue_valid_s2),
+    .ebrr_alist_requeue_flow_s2          (ebrr_alist_requeue_flow_s2),
+    .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
+    .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
+    .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
+    .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
+    .alist_ebrr_occupied                 (alist_ebrr_occupied),
+    .sched_guard_err_valid               (sched_guard_err_valid),
+    .sched_guard_err                     (sched_guard_err),
+    .sched_events                        (sched_events)
+  );
+
+  ro_flowtab u_flowtab (
+    .clk                                 (clk),
+    .rst_n                               (rst_sync_n),
+    .ing_sched_lookup_valid_s1           (ing_sched_lookup_valid_s1),
+    .ing_sched_lookup_flow_s1            (ing_sched_lookup_flow_s1),
+    .flowtab_ebrr_arrival_fresh_s2       (flowtab_ebrr_arrival_fresh_s2),
+    .flowtab_ebrr_arrival_ec_s2          (flowtab_ebrr_arrival_ec_s2),
+    .flowtab_ebrr_arrival_parity_error_s2(flowtab_ebrr_arrival_parity_error_s2),
+    .ebrr_flowtab_activate_valid_s2      (ebrr_flowtab_activate_valid_s2),
+    .ebrr_flowtab_activate_flow_s2       (ebrr_flowtab_activate_flow_s2),
+    .ebrr_flowtab_charge_valid_s2        (ebrr_flowtab_charge_valid_s2),
+    .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
+    .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
+    .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
+    .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+    .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
+    .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
+    .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
+    .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+    .ebrr_flowtab_round                  (ebrr_flowtab_round),
+    .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
+    .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
+    .flowtab_ebrr_sweep_flow             (flowtab_ebrr_sweep_flow),
+    .csr_sched_quantum_write_valid       (csr_sched_quantum_write_valid),
+    .csr_sched_quantum_write_flow        (csr_sched_quantum_write_flow),
+    .csr_sched_quantum_write_value       (csr_sched_quantum_write_value),
+    .csr_sched_quantum_read_flow         (csr_sched_quantum_read_flow),
+    .sched_csr_quantum_read_value        (sched_csr_quantum_read_value)
+  );
+
+  ro_alist u_alist (
+    .clk                         (clk),
+    .rst_n                       (rst_sync_n),
+    .ebrr_alist_activate_valid_s2(ebrr_alist_activate_valid_s2),
+    .ebrr_alist_activate_flow_s2 (ebrr_alist_activate_flow_s2),
+    .ebrr_alist_activate_list_s2 (ebrr_alist_activate_list_s2),
+    .ebrr_alist_requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
+    .ebrr_alist_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
+    .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
+    .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
+    .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
+    .alist_ebrr_dequeue_flow_s2  (alist_ebrr_dequeue_flow_s2),
+    .alist_ebrr_occupied         (alist_ebrr_occupied)
+  );
 
   ro_egress u_egress (
     .clk                    (clk),

@@ -1,0 +1,881 @@
+module tb_sched;
+  import ro_pkg::*;
+
+  localparam int HalfPeriod = 5;
+  localparam longint RoundSpan = longint'(1) << RC_W;
+  localparam int MaxErrorsShown = 20;
+
+  typedef struct {
+    int flow;
+    int len;
+    int gap;
+  } head_t;
+
+  typedef struct {
+    int flow;
+    int credit;
+    longint ec;
+    longint rc;
+  } charge_log_t;
+
+  logic                        clk;
+  logic                        rst_n;
+
+  logic                        ing_sched_lookup_valid_s1;
+  flow_t                       ing_sched_lookup_flow_s1;
+  logic                        ing_sched_arrival_valid_s2;
+  arrival_t                    ing_sched_arrival_s2;
+  logic                        sched_fbuf_append_valid_s2;
+  pq_append_t                  sched_fbuf_append_s2;
+  logic                        sched_fbuf_pop_valid_s2;
+  flow_t                       sched_fbuf_pop_flow_s2;
+  logic                        fbuf_sched_pop_last_s2;
+  logic                        fbuf_sched_need_s2;
+  logic                        fbuf_pkt_end_valid_s3;
+  pkt_end_t                    fbuf_pkt_end_s3;
+  logic                        csr_sched_quantum_write_valid;
+  flow_t                       csr_sched_quantum_write_flow;
+  quantum_t                    csr_sched_quantum_write_value;
+  flow_t                       csr_sched_quantum_read_flow;
+  quantum_t                    sched_csr_quantum_read_value;
+  logic                        sched_guard_err_valid;
+  err_report_t                 sched_guard_err;
+  tm_events_t                  sched_events;
+
+  logic                        flowtab_ebrr_arrival_fresh_s2;
+  round_t                      flowtab_ebrr_arrival_ec_s2;
+  logic                        flowtab_ebrr_arrival_parity_error_s2;
+  logic                        ebrr_flowtab_activate_valid_s2;
+  flow_t                       ebrr_flowtab_activate_flow_s2;
+  logic                        ebrr_flowtab_charge_valid_s2;
+  flow_t                       ebrr_flowtab_charge_flow_s2;
+  credit_t                     ebrr_flowtab_charge_credit_s2;
+  round_t                      ebrr_flowtab_charge_ec_s2;
+  logic                        ebrr_flowtab_select_valid_s2;
+  flow_t                       ebrr_flowtab_select_flow_s2;
+  credit_t                     flowtab_ebrr_select_credit_s3;
+  quantum_t                    flowtab_ebrr_select_phi_s3;
+  logic                        flowtab_ebrr_select_fresh_s3;
+  logic                        flowtab_ebrr_select_parity_error_s3;
+  round_t                      ebrr_flowtab_round;
+  logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle;
+  logic                        flowtab_ebrr_sweep_parity_error;
+  flow_t                       flowtab_ebrr_sweep_flow;
+  logic                        ebrr_alist_activate_valid_s2;
+  flow_t                       ebrr_alist_activate_flow_s2;
+  list_t                       ebrr_alist_activate_list_s2;
+  logic                        ebrr_alist_requeue_valid_s2;
+  flow_t                       ebrr_alist_requeue_flow_s2;
+  list_t                       ebrr_alist_requeue_list_s2;
+  logic                        ebrr_alist_dequeue_valid_s2;
+  list_t                       ebrr_alist_dequeue_list_s2;
+  flow_t                       alist_ebrr_dequeue_flow_s2;
+  logic        [NUM_LISTS-1:0] alist_ebrr_occupied;
+
+  ro_ebrr u_ebrr (
+      .clk                                 (clk),
+      .rst_n                               (rst_n),
+      .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
+      .ing_sched_arrival_s2                (ing_sched_arrival_s2),
+      .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
+      .sched_fbuf_append_s2                (sched_fbuf_append_s2),
+      .sched_fbuf_pop_valid_s2             (sched_fbuf_pop_valid_s2),
+      .sched_fbuf_pop_flow_s2              (sched_fbuf_pop_flow_s2),
+      .fbuf_sched_pop_last_s2              (fbuf_sched_pop_last_s2),
+      .fbuf_sched_need_s2                  (fbuf_sched_need_s2),
+      .fbuf_pkt_end_valid_s3               (fbuf_pkt_end_valid_s3),
+      .fbuf_pkt_end_s3                     (fbuf_pkt_end_s3),
+      .flowtab_ebrr_arrival_fresh_s2       (flowtab_ebrr_arrival_fresh_s2),
+      .flowtab_ebrr_arrival_ec_s2          (flowtab_ebrr_arrival_ec_s2),
+      .flowtab_ebrr_arrival_parity_error_s2(flowtab_ebrr_arrival_parity_error_s2),
+      .ebrr_flowtab_activate_valid_s2      (ebrr_flowtab_activate_valid_s2),
+      .ebrr_flowtab_activate_flow_s2       (ebrr_flowtab_activate_flow_s2),
+      .ebrr_flowtab_charge_valid_s2        (ebrr_flowtab_charge_valid_s2),
+      .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
+      .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
+      .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
+      .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+      .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
+      .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
+      .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
+      .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .ebrr_flowtab_round                  (ebrr_flowtab_round),
+      .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
+      .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
+      .flowtab_ebrr_sweep_flow             (flowtab_ebrr_sweep_flow),
+      .ebrr_alist_activate_valid_s2        (ebrr_alist_activate_valid_s2),
+      .ebrr_alist_activate_flow_s2         (ebrr_alist_activate_flow_s2),
+      .ebrr_alist_activate_list_s2         (ebrr_alist_activate_list_s2),
+      .ebrr_alist_requeue_valid_s2         (ebrr_alist_requeue_valid_s2),
+      .ebrr_alist_requeue_flow_s2          (ebrr_alist_requeue_flow_s2),
+      .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
+      .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
+      .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
+      .alist_ebrr_occupied                 (alist_ebrr_occupied),
+      .sched_guard_err_valid               (sched_guard_err_valid),
+      .sched_guard_err                     (sched_guard_err),
+      .sched_events                        (sched_events)
+  );
+
+  ro_flowtab u_flowtab (
+      .clk                                 (clk),
+      .rst_n                               (rst_n),
+      .ing_sched_lookup_valid_s1           (ing_sched_lookup_valid_s1),
+      .ing_sched_lookup_flow_s1            (ing_sched_lookup_flow_s1),
+      .flowtab_ebrr_arrival_fresh_s2       (flowtab_ebrr_arrival_fresh_s2),
+      .flowtab_ebrr_arrival_ec_s2          (flowtab_ebrr_arrival_ec_s2),
+      .flowtab_ebrr_arrival_parity_error_s2(flowtab_ebrr_arrival_parity_error_s2),
+      .ebrr_flowtab_activate_valid_s2      (ebrr_flowtab_activate_valid_s2),
+      .ebrr_flowtab_activate_flow_s2       (ebrr_flowtab_activate_flow_s2),
+      .ebrr_flowtab_charge_valid_s2        (ebrr_flowtab_charge_valid_s2),
+      .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
+      .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
+      .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
+      .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+      .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
+      .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
+      .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
+      .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .ebrr_flowtab_round                  (ebrr_flowtab_round),
+      .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
+      .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
+      .flowtab_ebrr_sweep_flow             (flowtab_ebrr_sweep_flow),
+      .csr_sched_quantum_write_valid       (csr_sched_quantum_write_valid),
+      .csr_sched_quantum_write_flow        (csr_sched_quantum_write_flow),
+      .csr_sched_quantum_write_value       (csr_sched_quantum_write_value),
+      .csr_sched_quantum_read_flow         (csr_sched_quantum_read_flow),
+      .sched_csr_quantum_read_value        (sched_csr_quantum_read_value)
+  );
+
+  ro_alist u_alist (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ebrr_alist_activate_valid_s2(ebrr_alist_activate_valid_s2),
+      .ebrr_alist_activate_flow_s2 (ebrr_alist_activate_flow_s2),
+      .ebrr_alist_activate_list_s2 (ebrr_alist_activate_list_s2),
+      .ebrr_alist_requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
+      .ebrr_alist_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
+      .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
+      .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
+      .alist_ebrr_dequeue_flow_s2  (alist_ebrr_dequeue_flow_s2),
+      .alist_ebrr_occupied         (alist_ebrr_occupied)
+  );
+
+  // stimulus and buffer model state
+  head_t head_queue[$];
+  int head_wait;
+  logic s1_valid;
+  head_t s1_head;
+  logic s2_valid;
+  head_t s2_head;
+  int head_addr;
+  int packet_queue[NUM_FLOWS][$];
+  logic engine_busy;
+  int engine_flow;
+  int engine_left;
+  int engine_len;
+  logic read_issue;
+  logic read_tail;
+  int read_ok_percent;
+  int csr_pending_flow[$];
+  int csr_pending_value[$];
+
+  // model of Figure 3 with the per-cycle step order
+  int model_state[NUM_FLOWS];
+  int model_credit[NUM_FLOWS];
+  int model_phi[NUM_FLOWS];
+  longint model_ec[NUM_FLOWS];
+  logic model_seen[NUM_FLOWS];
+  int model_backlog[NUM_FLOWS];
+  int model_list[NUM_LISTS][$];
+  longint model_rc;
+  int model_service;
+  int config_now[NUM_FLOWS];
+  int config_old[NUM_FLOWS];
+  longint config_cycle[NUM_FLOWS];
+
+  // results
+  longint cycle;
+  int errors;
+  int pops;
+  longint first_pop_cycle;
+  longint last_pop_cycle;
+  longint idle_need_cycles;
+  int pop_order[$];
+  charge_log_t charge_log[$];
+  int fresh_log_flow[$];
+  logic fresh_log_value[$];
+
+  localparam int StateIdle = 0;
+  localparam int StateQueued = 1;
+  localparam int StateService = 2;
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MaxErrorsShown) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int quantum_seen(int flow);
+    return config_cycle[flow] <= cycle - 2 ? config_now[flow] : config_old[flow];
+  endfunction
+
+  function automatic void model_reset();
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      model_state[flow] = StateIdle;
+      model_credit[flow] = 0;
+      model_phi[flow] = 0;
+      model_ec[flow] = 0;
+      model_seen[flow] = 1'b0;
+      model_backlog[flow] = 0;
+      config_now[flow] = QUANTUM_RESET;
+      config_old[flow] = QUANTUM_RESET;
+      config_cycle[flow] = -10;
+    end
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      model_list[list].delete();
+    end
+    model_rc = 0;
+    model_service = -1;
+  endfunction
+
+  function automatic int list_of(longint round);
+    return int'(round % NUM_LISTS);
+  endfunction
+
+  // one cycle of the model, returns the selected flow or -1
+  function automatic int model_step(logic arrival, int arrival_flow, logic charge, int charge_flow,
+                                    int charge_len, logic need);
+    int selected;
+    selected = -1;
+
+    // arrival
+    if (arrival) begin
+      model_backlog[arrival_flow]++;
+      if (model_state[arrival_flow] == StateIdle) begin
+        logic fresh;
+        fresh = !model_seen[arrival_flow] || model_rc > model_ec[arrival_flow];
+        model_phi[arrival_flow] = quantum_seen(arrival_flow);
+        if (fresh) begin
+          model_credit[arrival_flow] = model_phi[arrival_flow];
+          model_ec[arrival_flow] = model_rc;
+        end else if (model_credit[arrival_flow] > model_phi[arrival_flow]) begin
+          model_credit[arrival_flow] = model_phi[arrival_flow];
+        end
+        model_seen[arrival_flow] = 1'b1;
+        model_list[list_of(model_ec[arrival_flow])].push_back(arrival_flow);
+        model_state[arrival_flow] = StateQueued;
+        fresh_log_flow.push_back(arrival_flow);
+        fresh_log_value.push_back(fresh);
+      end
+    end
+
+    // charge
+    if (charge) begin
+      if (charge_flow != model_service) begin
+        fail($sformatf("packet end of flow %0d, model serves %0d", charge_flow, model_service));
+      end else begin
+        model_credit[charge_flow] -= charge_len;
+        if (model_credit[charge_flow] < -(MAX_PKT_LEN - 1)) begin
+          fail($sformatf("model credit %0d below the bound", model_credit[charge_flow]));
+        end
+        if (model_credit[charge_flow] <= 0) begin
+          int rounds;
+          rounds = 1 + (-model_credit[charge_flow]) / model_phi[charge_flow];
+          if (rounds >= NUM_LISTS) begin
+            fail($sformatf("model needs %0d rounds", rounds));
+          end
+          model_ec[charge_flow] = model_rc + rounds;
+          model_credit[charge_flow] += rounds * model_phi[charge_flow];
+        end
+        charge_log.push_back('{charge_flow, model_credit[charge_flow], model_ec[charge_flow],
+                             model_rc});
+        if (model_backlog[charge_flow] > 0) begin
+          model_list[list_of(model_ec[charge_flow])].push_back(charge_flow);
+          model_state[charge_flow] = StateQueued;
+        end else begin
+          model_state[charge_flow] = StateIdle;
+        end
+        model_service = -1;
+      end
+    end
+
+    // new round, only between packets
+    if (model_service < 0 && model_list[list_of(model_rc)].size() == 0) begin
+      for (int step = 1; step < NUM_LISTS; step++) begin
+        if (model_list[list_of(model_rc+step)].size() != 0) begin
+          model_rc += step;
+          break;
+        end
+      end
+    end
+
+    // selection
+    if (need && model_list[list_of(model_rc)].size() != 0) begin
+      selected = model_list[list_of(model_rc)].pop_front();
+      if (model_ec[selected] != model_rc) begin
+        fail($sformatf(
+             "model selects flow %0d with EC %0d in round %0d",
+             selected,
+             model_ec[selected],
+             model_rc
+             ));
+      end
+      model_backlog[selected]--;
+      model_state[selected] = StateService;
+      model_service = selected;
+    end
+    return selected;
+  endfunction
+
+  function automatic logic model_busy();
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (model_state[flow] != StateIdle || model_backlog[flow] != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic buffer_busy();
+    if (engine_busy || s1_valid || s2_valid || head_queue.size() != 0) begin
+      return 1'b1;
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (packet_queue[flow].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // inputs of one cycle, applied after the falling edge
+  task automatic drive_cycle();
+    s2_valid = s1_valid;
+    s2_head  = s1_head;
+    s1_valid = 1'b0;
+    if (head_queue.size() != 0) begin
+      if (head_wait < head_queue[0].gap) begin
+        head_wait++;
+      end else begin
+        s1_head   = head_queue.pop_front();
+        s1_valid  = 1'b1;
+        head_wait = 0;
+      end
+    end
+
+    ing_sched_lookup_valid_s1 = s1_valid;
+    ing_sched_lookup_flow_s1 = s1_valid ? flow_t'(s1_head.flow) : '0;
+    ing_sched_arrival_valid_s2 = s2_valid;
+    ing_sched_arrival_s2 = '0;
+    if (s2_valid) begin
+      ing_sched_arrival_s2.flow = flow_t'(s2_head.flow);
+      ing_sched_arrival_s2.head_addr = addr_t'(head_addr);
+      ing_sched_arrival_s2.single = s2_head.len == 1;
+      head_addr++;
+    end
+
+    read_issue = engine_busy && $urandom_range(99) < read_ok_percent;
+    read_tail = read_issue && engine_left == 1;
+    fbuf_sched_need_s2 = !engine_busy || read_tail;
+    fbuf_pkt_end_valid_s3 = read_tail;
+    fbuf_pkt_end_s3 = '0;
+    if (read_tail) begin
+      fbuf_pkt_end_s3.flow = flow_t'(engine_flow);
+      fbuf_pkt_end_s3.len  = len_t'(engine_len);
+    end
+    fbuf_sched_pop_last_s2 = 1'b0;
+
+    csr_sched_quantum_write_valid = 1'b0;
+    csr_sched_quantum_write_flow = '0;
+    csr_sched_quantum_write_value = '0;
+    if (csr_pending_flow.size() != 0) begin
+      int flow;
+      flow = csr_pending_flow.pop_front();
+      csr_sched_quantum_write_valid = 1'b1;
+      csr_sched_quantum_write_flow = flow_t'(flow);
+      csr_sched_quantum_write_value = quantum_t'(csr_pending_value[0]);
+      config_old[flow] = config_now[flow];
+      config_now[flow] = csr_pending_value.pop_front();
+      config_cycle[flow] = cycle;
+    end
+  endtask
+
+  // outputs of one cycle, taken just before the rising edge
+  task automatic sample_cycle();
+    int   expected;
+    int   popped_len;
+    int   activations;
+    logic backlogged;
+
+    if (sched_fbuf_append_valid_s2 !== s2_valid ||
+        (s2_valid && sched_fbuf_append_s2.flow !== flow_t'(s2_head.flow))) begin
+      fail("append does not follow the arrival");
+    end
+    if (s2_valid) begin
+      packet_queue[s2_head.flow].push_back(s2_head.len);
+    end
+
+    backlogged = 1'b0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      backlogged |= packet_queue[flow].size() != 0;
+    end
+
+    popped_len = 0;
+    if (sched_fbuf_pop_valid_s2 === 1'b1) begin
+      if (!fbuf_sched_need_s2) begin
+        fail("pop without need");
+      end
+      if (packet_queue[sched_fbuf_pop_flow_s2].size() == 0) begin
+        fail($sformatf("pop of the empty queue of flow %0d", sched_fbuf_pop_flow_s2));
+      end else begin
+        popped_len = packet_queue[sched_fbuf_pop_flow_s2].pop_front();
+        fbuf_sched_pop_last_s2 = packet_queue[sched_fbuf_pop_flow_s2].size() == 0;
+      end
+    end else if (sched_fbuf_pop_valid_s2 !== 1'b0) begin
+      fail("pop valid unknown");
+    end else if (fbuf_sched_need_s2 && backlogged && !engine_busy) begin
+      idle_need_cycles++;
+    end
+
+    activations = fresh_log_flow.size();
+    expected =
+        model_step(s2_valid, s2_head.flow, read_tail, engine_flow, engine_len, fbuf_sched_need_s2);
+    if (fresh_log_flow.size() != activations) begin
+      if (ebrr_flowtab_activate_valid_s2 !== 1'b1) begin
+        fail($sformatf("flow %0d not activated", s2_head.flow));
+      end else if (flowtab_ebrr_arrival_fresh_s2 !== fresh_log_value[$]) begin
+        fail($sformatf(
+             "flow %0d activated with fresh %b, model %b",
+             s2_head.flow,
+             flowtab_ebrr_arrival_fresh_s2,
+             fresh_log_value[$]
+             ));
+      end
+    end else if (ebrr_flowtab_activate_valid_s2 !== 1'b0) begin
+      fail("activation the model does not make");
+    end
+
+    if (expected >= 0 && (sched_fbuf_pop_valid_s2 !== 1'b1 ||
+                          sched_fbuf_pop_flow_s2 !== flow_t'(expected))) begin
+      fail($sformatf(
+           "model selects flow %0d, design pop %b flow %0d",
+           expected,
+           sched_fbuf_pop_valid_s2,
+           sched_fbuf_pop_flow_s2
+           ));
+    end else if (expected < 0 && sched_fbuf_pop_valid_s2 === 1'b1) begin
+      fail($sformatf("design pops flow %0d, model selects none", sched_fbuf_pop_flow_s2));
+    end
+
+    if (read_tail) begin
+      charge_log_t last;
+      last = charge_log[$];
+      if (int'(ebrr_flowtab_charge_credit_s2) != last.credit ||
+          ebrr_flowtab_charge_ec_s2 != round_t'(last.ec)) begin
+        fail($sformatf(
+             "flow %0d charged to C %0d EC %0d, model C %0d EC %0d",
+             engine_flow,
+             ebrr_flowtab_charge_credit_s2,
+             ebrr_flowtab_charge_ec_s2,
+             last.credit,
+             last.ec % RoundSpan
+             ));
+      end
+    end
+
+    if (sched_fbuf_pop_valid_s2 === 1'b1) begin
+      pops++;
+      if (first_pop_cycle < 0) begin
+        first_pop_cycle = cycle;
+      end
+      last_pop_cycle = cycle;
+      pop_order.push_back(int'(sched_fbuf_pop_flow_s2));
+    end
+
+    // read engine of the buffer model
+    if (read_tail) begin
+      engine_busy = 1'b0;
+    end else if (read_issue) begin
+      engine_left--;
+    end
+    if (sched_fbuf_pop_valid_s2 === 1'b1) begin
+      engine_busy = 1'b1;
+      engine_flow = int'(sched_fbuf_pop_flow_s2);
+      engine_left = popped_len;
+      engine_len  = popped_len;
+    end
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      @(negedge clk);
+      drive_cycle();
+      #(HalfPeriod - 1);
+      sample_cycle();
+      @(posedge clk);
+      cycle++;
+    end
+  endtask
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while ((buffer_busy() || model_busy()) && waited < limit) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (buffer_busy() || model_busy()) begin
+      fail("traffic did not drain");
+    end
+    run_cycles(2);
+    if (alist_ebrr_occupied !== '0) begin
+      fail("active lists not empty after drain");
+    end
+  endtask
+
+  task automatic start_test();
+    rst_n = 1'b0;
+    head_queue.delete();
+    head_wait = 0;
+    s1_valid = 1'b0;
+    s2_valid = 1'b0;
+    head_addr = 0;
+    engine_busy = 1'b0;
+    engine_flow = 0;
+    engine_left = 0;
+    engine_len = 0;
+    read_ok_percent = 100;
+    csr_pending_flow.delete();
+    csr_pending_value.delete();
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      packet_queue[flow].delete();
+    end
+    ing_sched_lookup_valid_s1 = 1'b0;
+    ing_sched_lookup_flow_s1 = '0;
+    ing_sched_arrival_valid_s2 = 1'b0;
+    ing_sched_arrival_s2 = '0;
+    fbuf_sched_need_s2 = 1'b0;
+    fbuf_sched_pop_last_s2 = 1'b0;
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    fbuf_pkt_end_s3 = '0;
+    csr_sched_quantum_write_valid = 1'b0;
+    csr_sched_quantum_write_flow = '0;
+    csr_sched_quantum_write_value = '0;
+    csr_sched_quantum_read_flow = '0;
+    model_reset();
+    pops = 0;
+    first_pop_cycle = -1;
+    last_pop_cycle = -1;
+    idle_need_cycles = 0;
+    pop_order.delete();
+    charge_log.delete();
+    fresh_log_flow.delete();
+    fresh_log_value.delete();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+  endtask
+
+  function automatic void add_heads(int flow, int len, int count, int gap);
+    for (int index = 0; index < count; index++) begin
+      head_queue.push_back('{flow, len, index == 0 ? gap : 0});
+    end
+  endfunction
+
+  function automatic void write_quantum(int flow, int value);
+    csr_pending_flow.push_back(flow);
+    csr_pending_value.push_back(value);
+  endfunction
+
+  function automatic int count_pops(int flow);
+    int total;
+    total = 0;
+    foreach (pop_order[index]) begin
+      total += int'(pop_order[index] == flow);
+    end
+    return total;
+  endfunction
+
+  function automatic int find_charge(int flow, int occurrence);
+    int seen;
+    seen = 0;
+    foreach (charge_log[index]) begin
+      if (charge_log[index].flow == flow) begin
+        if (seen == occurrence) begin
+          return index;
+        end
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // directed tests
+
+  task automatic test_lone_flow();
+    int flow;
+    flow = NUM_FLOWS - 3;
+    add_heads(flow, 1, 300, 0);
+    drain(2000);
+    if (pops != 300) begin
+      fail($sformatf("%0d of 300 packets selected", pops));
+    end
+    if (last_pop_cycle - first_pop_cycle != longint'(pops - 1)) begin
+      fail($sformatf(
+           "lone flow took %0d cycles for %0d packets", last_pop_cycle - first_pop_cycle + 1, pops
+           ));
+    end
+    $display("MEASURE lone_flow packets %0d cycles %0d", pops,
+             last_pop_cycle - first_pop_cycle + 1);
+  endtask
+
+  task automatic test_same_cycle();
+    int first;
+    int second;
+    first  = 2 % NUM_FLOWS;
+    second = (NUM_FLOWS - 1) % NUM_FLOWS;
+    add_heads(first, 3, 1, 0);
+    add_heads(first, 1, 1, 0);
+    add_heads(second, 1, 1, 1);
+    drain(200);
+    if (pop_order.size() != 3 || pop_order[1] != second || pop_order[2] != first) begin
+      fail($sformatf("order %p, arrival expected ahead of the re-enqueue", pop_order));
+    end
+  endtask
+
+  task automatic test_credit_zero();
+    int flow;
+    int quantum;
+    int index;
+    flow = 3 % NUM_FLOWS;
+    quantum = QUANTUM_MIN + 1;
+    write_quantum(flow, quantum);
+    run_cycles(4);
+    add_heads(flow, quantum, 2, 0);
+    add_heads(flow, 1, 1, 0);
+    drain(2000);
+    index = find_charge(flow, 0);
+    if (index < 0 || charge_log[index].credit != quantum ||
+        charge_log[index].ec != charge_log[index].rc + 1) begin
+      fail("a packet of exactly phi flits must give C = phi in the next round");
+    end
+  endtask
+
+  task automatic test_long_packet();
+    int flow;
+    int rounds;
+    int index;
+    flow = 4 % NUM_FLOWS;
+    write_quantum(flow, QUANTUM_MIN);
+    run_cycles(4);
+    add_heads(flow, QUANTUM_MIN - 1, 1, 0);
+    add_heads(flow, MAX_PKT_LEN, 1, 0);
+    add_heads(flow, 1, 2, 0);
+    drain(4000);
+    rounds = 1 + (MAX_PKT_LEN - 1) / QUANTUM_MIN;
+    index  = find_charge(flow, 0);
+    if (index < 0 || charge_log[index].credit != 1) begin
+      fail("first packet must leave C = 1");
+    end
+    index = find_charge(flow, 1);
+    if (index < 0 || charge_log[index].ec != charge_log[index].rc + rounds ||
+        charge_log[index].credit != 1 - MAX_PKT_LEN + rounds * QUANTUM_MIN) begin
+      fail("long packet from C = 1 charged wrongly");
+    end
+  endtask
+
+  // flows idle for a few rounds keep their debt, flows idle across a wrap start afresh
+  task automatic test_wrap();
+    int background;
+    int debtor[3];
+    int idle_cycles[3];
+    logic fresh[3];
+    background = 0;
+    debtor = '{1, 2, 3};
+    idle_cycles = '{
+        2,
+        20 * QUANTUM_MIN,
+        RoundSpan < 4096 ? 3 * int'(RoundSpan) * QUANTUM_MIN : 60 * QUANTUM_MIN
+    };
+    if (NUM_FLOWS < 4) begin
+      fail("wrap test needs four flows");
+    end
+    write_quantum(background, QUANTUM_MIN);
+    for (int index = 0; index < 3; index++) begin
+      write_quantum(debtor[index], QUANTUM_MIN + 1);
+    end
+    run_cycles(8);
+    for (int index = 0; index < 3; index++) begin
+      add_heads(debtor[index], QUANTUM_MIN + 2, 1, 0);
+    end
+    drain(1000);
+    for (int index = 0; index < 3; index++) begin
+      add_heads(background, 1, idle_cycles[index], 0);
+      add_heads(debtor[index], 1, 1, 0);
+      drain(int'(RoundSpan) * 64 + 4000);
+      fresh[index] = 1'b0;
+      foreach (fresh_log_flow[entry]) begin
+        if (fresh_log_flow[entry] == debtor[index]) begin
+          fresh[index] = fresh_log_value[entry];
+        end
+      end
+      $display("MEASURE wrap idle %0d cycles fresh %0b round %0d", idle_cycles[index],
+               fresh[index], model_rc);
+    end
+    if (fresh[0] != 1'b0) begin
+      fail("flow reactivated within its round must keep its debt");
+    end
+    if (fresh[1] != 1'b1 || fresh[2] != 1'b1) begin
+      fail("flow idle for many rounds must start afresh");
+    end
+  endtask
+
+  task automatic test_quantum_rewrite();
+    int flow;
+    int other;
+    int new_quantum;
+    flow = 5 % NUM_FLOWS;
+    other = 6 % NUM_FLOWS;
+    new_quantum = QUANTUM_MIN + 1;
+    for (int index = 0; index < 30; index++) begin
+      add_heads(flow, 1 + index % MAX_PKT_LEN, 1, 0);
+      add_heads(other, 1 + (index * 7) % MAX_PKT_LEN, 1, 0);
+    end
+    run_cycles(20);
+    write_quantum(flow, new_quantum);
+    run_cycles(3);
+    csr_sched_quantum_read_flow = flow_t'(flow);
+    #1;
+    if (sched_csr_quantum_read_value !== quantum_t'(new_quantum)) begin
+      fail("quantum read back");
+    end
+    drain(20000);
+    if (model_phi[flow] != QUANTUM_RESET) begin
+      fail("quantum changed while backlogged");
+    end
+    add_heads(flow, 1, 4, 0);
+    drain(2000);
+    if (model_phi[flow] != new_quantum) begin
+      fail("new quantum not applied at reactivation");
+    end
+  endtask
+
+  // small quanta make the long charges that skip several rounds
+  function automatic int random_quantum();
+    return $urandom_range(1) ? $urandom_range(3 * QUANTUM_MIN, QUANTUM_MIN) :
+        $urandom_range(QUANTUM_MAX, QUANTUM_MIN);
+  endfunction
+
+  task automatic test_random(int cycles, int single_percent, int arrival_percent, int ok_percent);
+    read_ok_percent = ok_percent;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      write_quantum(flow, random_quantum());
+    end
+    run_cycles(NUM_FLOWS + 2);
+    for (int index = 0; index < cycles; index++) begin
+      if (head_queue.size() < 4 && $urandom_range(99) < arrival_percent) begin
+        int len;
+        int pick;
+        pick = $urandom_range(99);
+        len = pick < single_percent ? 1 : pick < single_percent + 20 ?
+            $urandom_range(MAX_PKT_LEN < 8 ? MAX_PKT_LEN : 8, 1) : $urandom_range(MAX_PKT_LEN, 1);
+        head_queue.push_back('{$urandom_range(NUM_FLOWS - 1), len, 0});
+      end
+      if ($urandom_range(999) < 5 && csr_pending_flow.size() == 0) begin
+        write_quantum($urandom_range(NUM_FLOWS - 1), random_quantum());
+      end
+      run_cycles(1);
+    end
+    drain(cycles * MAX_PKT_LEN + 1000);
+    $display("MEASURE random packets %0d idle_need_cycles %0d", pops, idle_need_cycles);
+  endtask
+
+  // 1-flit packets from every flow in turn
+  task automatic test_flood();
+    for (int index = 0; index < 4 * NUM_FLOWS; index++) begin
+      add_heads(index % NUM_FLOWS, 1, 1, 0);
+    end
+    drain(100 * NUM_FLOWS);
+    if (idle_need_cycles != 0) begin
+      fail($sformatf("%0d cycles without a selection while backlogged", idle_need_cycles));
+    end
+    $display("MEASURE flood packets %0d cycles %0d", pops, last_pop_cycle - first_pop_cycle + 1);
+  endtask
+
+  task automatic run_test(string name);
+    int errors_before;
+    errors_before = errors;
+    start_test();
+    case (name)
+      "lone_flow": test_lone_flow();
+      "same_cycle": test_same_cycle();
+      "credit_zero": test_credit_zero();
+      "long_packet": test_long_packet();
+      "wrap": test_wrap();
+      "quantum_rewrite": test_quantum_rewrite();
+      "flood": test_flood();
+      "random": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 70, 85);
+      "random_single": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 100, 100, 100);
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    if (errors == errors_before) begin
+      $display("TEST %s PASSED", name);
+    end else begin
+      $display("TEST %s FAILED with %0d errors", name, errors - errors_before);
+    end
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    string names[$];
+    errors = 0;
+    cycle  = 0;
+    rst_n  = 1'b0;
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "all";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    if (test == "all") begin
+      names = '{
+          "lone_flow",
+          "same_cycle",
+          "credit_zero",
+          "long_packet",
+          "wrap",
+          "quantum_rewrite",
+          "flood",
+          "random",
+          "random_single"
+      };
+      foreach (names[index]) begin
+        run_test(names[index]);
+      end
+      if (errors == 0) begin
+        $display("TEST all PASSED");
+      end
+    end else begin
+      run_test(test);
+    end
+    if (errors != 0) begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

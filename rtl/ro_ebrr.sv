@@ -1,0 +1,349 @@
+module ro_ebrr
+  import ro_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ing_sched_arrival_valid_s2,
+    input  arrival_t                    ing_sched_arrival_s2,
+    output logic                        sched_fbuf_append_valid_s2,
+    output pq_append_t                  sched_fbuf_append_s2,
+    output logic                        sched_fbuf_pop_valid_s2,
+    output flow_t                       sched_fbuf_pop_flow_s2,
+    input  logic                        fbuf_sched_pop_last_s2,
+    input  logic                        fbuf_sched_need_s2,
+    input  logic                        fbuf_pkt_end_valid_s3,
+    // the charged flow is the one in service, and stomp has no effect on the charge
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pkt_end_t                    fbuf_pkt_end_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        flowtab_ebrr_arrival_fresh_s2,
+    // only the list bits of EC select the list
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  round_t                      flowtab_ebrr_arrival_ec_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        flowtab_ebrr_arrival_parity_error_s2,
+    output logic                        ebrr_flowtab_activate_valid_s2,
+    output flow_t                       ebrr_flowtab_activate_flow_s2,
+    output logic                        ebrr_flowtab_charge_valid_s2,
+    output flow_t                       ebrr_flowtab_charge_flow_s2,
+    output credit_t                     ebrr_flowtab_charge_credit_s2,
+    output round_t                      ebrr_flowtab_charge_ec_s2,
+    output logic                        ebrr_flowtab_select_valid_s2,
+    output flow_t                       ebrr_flowtab_select_flow_s2,
+    input  credit_t                     flowtab_ebrr_select_credit_s3,
+    input  quantum_t                    flowtab_ebrr_select_phi_s3,
+    input  logic                        flowtab_ebrr_select_fresh_s3,
+    input  logic                        flowtab_ebrr_select_parity_error_s3,
+    output round_t                      ebrr_flowtab_round,
+    output logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
+    input  logic                        flowtab_ebrr_sweep_parity_error,
+    input  flow_t                       flowtab_ebrr_sweep_flow,
+    output logic                        ebrr_alist_activate_valid_s2,
+    output flow_t                       ebrr_alist_activate_flow_s2,
+    output list_t                       ebrr_alist_activate_list_s2,
+    output logic                        ebrr_alist_requeue_valid_s2,
+    output flow_t                       ebrr_alist_requeue_flow_s2,
+    output list_t                       ebrr_alist_requeue_list_s2,
+    output logic                        ebrr_alist_dequeue_valid_s2,
+    output list_t                       ebrr_alist_dequeue_list_s2,
+    input  flow_t                       alist_ebrr_dequeue_flow_s2,
+    input  logic        [NUM_LISTS-1:0] alist_ebrr_occupied,
+    output logic                        sched_guard_err_valid,
+    output err_report_t                 sched_guard_err,
+    output tm_events_t                  sched_events
+);
+
+  // charge sums cover C + (q-1) phi, one bit of headroom and the sign
+  localparam int SumW = QUANTUM_W + LIST_W + 2;
+  localparam int ErrSelect = 0;
+  localparam int ErrArrival = 1;
+  localparam int ErrSweep = 2;
+
+  typedef logic signed [SumW-1:0] sum_t;
+
+  // per-flow state
+  flow_state_e state_q[NUM_FLOWS];
+  flow_state_e state_d[NUM_FLOWS];
+
+  // round counter
+  round_t rc_q;
+  round_t rc_d;
+  logic rc_en;
+  list_t rc_list;
+
+  // flow in service
+  logic service_valid_q;
+  logic service_valid_d;
+  flow_t service_flow_q;
+  logic service_backlog_q;
+  logic service_backlog_d;
+  logic service_first_q;
+  credit_t service_credit_q;
+  quantum_t service_phi_q;
+
+  // arrival
+  logic arrival_to_service_s2;
+  logic activate_s2;
+  list_t activate_list_s2;
+
+  // charge
+  logic charge_s2;
+  credit_t credit_raw_s2;
+  quantum_t phi_s2;
+  logic fresh_s2;
+  credit_t phi_credit_s2;
+  logic credit_capped_s2;
+  credit_t credit_s2;
+  sum_t credit_ext_s2;
+  sum_t len_ext_s2;
+  sum_t phi_ext_s2;
+  sum_t charge_sum_s2[NUM_LISTS];
+  logic [NUM_LISTS-1:0] charge_positive_s2;
+  list_t charge_rounds_s2;
+  logic requeue_s2;
+  list_t requeue_list_s2;
+
+  // new round and selection
+  logic [NUM_LISTS-1:0] occupied_after_s2;
+  logic [NUM_LISTS-1:0] occupied_rotated_s2;
+  logic service_pending_s2;
+  list_t round_distance_s2;
+  list_t select_list_s2;
+  logic select_s2;
+  flow_t select_flow_s2;
+
+  // error report
+  logic [2:0] err_source;
+  logic err_valid_d;
+  err_report_t err_d;
+
+  assign rc_list = rc_q[LIST_W-1:0];
+
+  // step 1, arrival
+  assign sched_fbuf_append_valid_s2 = ing_sched_arrival_valid_s2;
+  assign sched_fbuf_append_s2 = pq_append_t'{
+          flow : ing_sched_arrival_s2.flow,
+          head_addr: ing_sched_arrival_s2.head_addr,
+          single: ing_sched_arrival_s2.single
+      };
+
+  assign arrival_to_service_s2 = ing_sched_arrival_valid_s2 && service_valid_q &&
+                                 ing_sched_arrival_s2.flow == service_flow_q;
+  assign activate_s2 = ing_sched_arrival_valid_s2 &&
+                       state_q[ing_sched_arrival_s2.flow] == FLOW_IDLE;
+  assign activate_list_s2 = flowtab_ebrr_arrival_fresh_s2 ? rc_list :
+                            flowtab_ebrr_arrival_ec_s2[LIST_W-1:0];
+
+  // step 2, charge of the flow in service
+  assign charge_s2 = fbuf_pkt_end_valid_s3;
+  assign credit_raw_s2 = service_first_q ? flowtab_ebrr_select_credit_s3 : service_credit_q;
+  assign phi_s2 = service_first_q ? flowtab_ebrr_select_phi_s3 : service_phi_q;
+  assign fresh_s2 = service_first_q && flowtab_ebrr_select_fresh_s3;
+
+  // a fresh flow starts with phi, a reactivated one keeps at most phi
+  assign phi_credit_s2 = credit_t'({1'b0, phi_s2});
+  assign credit_capped_s2 = fresh_s2 || credit_raw_s2 > phi_credit_s2;
+  assign credit_s2 = credit_capped_s2 ? phi_credit_s2 : credit_raw_s2;
+
+  assign credit_ext_s2 = sum_t'(credit_s2);
+  assign len_ext_s2 = sum_t'($unsigned(fbuf_pkt_end_s3.len));
+  assign phi_ext_s2 = sum_t'($unsigned(phi_s2));
+
+  // k is the first m with C - n + m phi > 0, m = 0 meaning still eligible
+  always_comb begin
+    for (int m = 0; m < NUM_LISTS; m++) begin
+      charge_sum_s2[m] = credit_ext_s2 - len_ext_s2;
+      for (int b = 0; b < LIST_W; b++) begin
+        if (m[b]) begin
+          charge_sum_s2[m] = charge_sum_s2[m] + (phi_ext_s2 <<< b);
+        end
+      end
+      charge_positive_s2[m] = !charge_sum_s2[m][SumW-1] && charge_sum_s2[m] != '0;
+    end
+  end
+
+  always_comb begin
+    charge_rounds_s2 = list_t'(NUM_LISTS - 1);
+    for (int m = NUM_LISTS - 1; m >= 0; m--) begin
+      if (charge_positive_s2[m]) begin
+        charge_rounds_s2 = list_t'(m);
+      end
+    end
+  end
+
+  assign requeue_s2 = charge_s2 && (service_backlog_q || arrival_to_service_s2);
+  assign requeue_list_s2 = rc_list + charge_rounds_s2;
+
+  // step 3, new round
+  always_comb begin
+    occupied_after_s2 = alist_ebrr_occupied;
+    if (activate_s2) begin
+      occupied_after_s2[activate_list_s2] = 1'b1;
+    end
+    if (requeue_s2) begin
+      occupied_after_s2[requeue_list_s2] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < NUM_LISTS; index++) begin
+      occupied_rotated_s2[index] = occupied_after_s2[rc_list+list_t'(index)];
+    end
+  end
+
+  // a flow still in service may be charged back into the current round, so the round waits
+  assign service_pending_s2 = service_valid_q && !charge_s2;
+
+  always_comb begin
+    round_distance_s2 = '0;
+    if (!occupied_rotated_s2[0] && !service_pending_s2) begin
+      for (int index = NUM_LISTS - 1; index > 0; index--) begin
+        if (occupied_rotated_s2[index]) begin
+          round_distance_s2 = list_t'(index);
+        end
+      end
+    end
+  end
+
+  assign rc_en = round_distance_s2 != '0;
+  assign rc_d = rc_q + round_t'(round_distance_s2);
+  assign select_list_s2 = rc_list + round_distance_s2;
+
+  // step 4, selection
+  assign select_s2 = fbuf_sched_need_s2 && occupied_rotated_s2[round_distance_s2];
+  assign select_flow_s2 = alist_ebrr_dequeue_flow_s2;
+
+  assign sched_fbuf_pop_valid_s2 = select_s2;
+  assign sched_fbuf_pop_flow_s2 = select_flow_s2;
+
+  // list and table commands
+  assign ebrr_alist_activate_valid_s2 = activate_s2;
+  assign ebrr_alist_activate_flow_s2 = ing_sched_arrival_s2.flow;
+  assign ebrr_alist_activate_list_s2 = activate_list_s2;
+  assign ebrr_alist_requeue_valid_s2 = requeue_s2;
+  assign ebrr_alist_requeue_flow_s2 = service_flow_q;
+  assign ebrr_alist_requeue_list_s2 = requeue_list_s2;
+  assign ebrr_alist_dequeue_valid_s2 = select_s2;
+  assign ebrr_alist_dequeue_list_s2 = select_list_s2;
+
+  assign ebrr_flowtab_activate_valid_s2 = activate_s2;
+  assign ebrr_flowtab_activate_flow_s2 = ing_sched_arrival_s2.flow;
+  assign ebrr_flowtab_charge_valid_s2 = charge_s2;
+  assign ebrr_flowtab_charge_flow_s2 = service_flow_q;
+  assign ebrr_flowtab_charge_credit_s2 = credit_t'(charge_sum_s2[charge_rounds_s2]);
+  assign ebrr_flowtab_charge_ec_s2 = rc_q + round_t'(charge_rounds_s2);
+  assign ebrr_flowtab_select_valid_s2 = select_s2;
+  assign ebrr_flowtab_select_flow_s2 = select_flow_s2;
+  assign ebrr_flowtab_round = rc_q;
+
+  // flow state, the selection overrides the other two writers
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      state_d[flow] = state_q[flow];
+      ebrr_flowtab_flow_idle[flow] = state_q[flow] == FLOW_IDLE;
+    end
+    if (activate_s2) begin
+      state_d[ing_sched_arrival_s2.flow] = FLOW_QUEUED;
+    end
+    if (charge_s2) begin
+      state_d[service_flow_q] = requeue_s2 ? FLOW_QUEUED : FLOW_IDLE;
+    end
+    if (select_s2) begin
+      state_d[select_flow_s2] = FLOW_IN_SERVICE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        state_q[flow] <= FLOW_IDLE;
+      end
+    end else begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        state_q[flow] <= state_d[flow];
+      end
+    end
+  end
+
+  // round counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_q <= '0;
+    end else if (rc_en) begin
+      rc_q <= rc_d;
+    end
+  end
+
+  // flow in service
+  always_comb begin
+    service_valid_d   = service_valid_q;
+    service_backlog_d = service_backlog_q || arrival_to_service_s2;
+    if (select_s2) begin
+      service_valid_d   = 1'b1;
+      service_backlog_d = !fbuf_sched_pop_last_s2;
+    end else if (charge_s2) begin
+      service_valid_d   = 1'b0;
+      service_backlog_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_valid_q <= 1'b0;
+      service_flow_q <= '0;
+      service_backlog_q <= 1'b0;
+      service_first_q <= 1'b0;
+    end else begin
+      service_valid_q   <= service_valid_d;
+      service_backlog_q <= service_backlog_d;
+      service_first_q   <= select_s2;
+      if (select_s2) begin
+        service_flow_q <= select_flow_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (service_first_q) begin
+      service_credit_q <= credit_s2;
+      service_phi_q <= phi_s2;
+    end
+  end
+
+  // parity reports, one a cycle
+  assign err_source[ErrSelect] = service_first_q && flowtab_ebrr_select_parity_error_s3;
+  assign err_source[ErrArrival] = activate_s2 && flowtab_ebrr_arrival_parity_error_s2;
+  assign err_source[ErrSweep] = flowtab_ebrr_sweep_parity_error;
+  assign err_valid_d = |err_source;
+
+  always_comb begin
+    err_d = '0;
+    err_d.err_type = ERR_FLOWTAB_PARITY;
+    err_d.info = 16'(err_source);
+    if (err_source[ErrSelect]) begin
+      err_d.flow = service_flow_q;
+    end else if (err_source[ErrArrival]) begin
+      err_d.flow = ing_sched_arrival_s2.flow;
+    end else begin
+      err_d.flow = flowtab_ebrr_sweep_flow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_guard_err_valid <= 1'b0;
+      sched_guard_err <= '0;
+    end else begin
+      sched_guard_err_valid <= err_valid_d;
+      if (err_valid_d) begin
+        sched_guard_err <= err_d;
+      end
+    end
+  end
+
+  always_comb begin
+    sched_events = '0;
+    sched_events.flowtab_parity = sched_guard_err_valid;
+  end
+
+endmodule

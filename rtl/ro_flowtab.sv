@@ -1,0 +1,319 @@
+module ro_flowtab
+  import ro_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     ing_sched_lookup_valid_s1,
+    input  flow_t                    ing_sched_lookup_flow_s1,
+    output logic                     flowtab_ebrr_arrival_fresh_s2,
+    output round_t                   flowtab_ebrr_arrival_ec_s2,
+    output logic                     flowtab_ebrr_arrival_parity_error_s2,
+    input  logic                     ebrr_flowtab_activate_valid_s2,
+    input  flow_t                    ebrr_flowtab_activate_flow_s2,
+    input  logic                     ebrr_flowtab_charge_valid_s2,
+    input  flow_t                    ebrr_flowtab_charge_flow_s2,
+    input  credit_t                  ebrr_flowtab_charge_credit_s2,
+    input  round_t                   ebrr_flowtab_charge_ec_s2,
+    input  logic                     ebrr_flowtab_select_valid_s2,
+    input  flow_t                    ebrr_flowtab_select_flow_s2,
+    output credit_t                  flowtab_ebrr_select_credit_s3,
+    output quantum_t                 flowtab_ebrr_select_phi_s3,
+    output logic                     flowtab_ebrr_select_fresh_s3,
+    output logic                     flowtab_ebrr_select_parity_error_s3,
+    input  round_t                   ebrr_flowtab_round,
+    input  logic     [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
+    output logic                     flowtab_ebrr_sweep_parity_error,
+    output flow_t                    flowtab_ebrr_sweep_flow,
+    input  logic                     csr_sched_quantum_write_valid,
+    input  flow_t                    csr_sched_quantum_write_flow,
+    input  quantum_t                 csr_sched_quantum_write_value,
+    input  flow_t                    csr_sched_quantum_read_flow,
+    output quantum_t                 sched_csr_quantum_read_value
+);
+
+  localparam int MaxArrayBits = 4096;
+  localparam int QuantumBankW = $clog2((NUM_FLOWS * QUANTUM_W + MaxArrayBits - 1) / MaxArrayBits);
+  localparam int QuantumBanks = 1 << QuantumBankW;
+  localparam int BankDepth = NUM_FLOWS / QuantumBanks;
+  localparam int BankIndexW = $clog2(BankDepth);
+  localparam int CreditWordW = CREDIT_W + 1;
+  localparam int PhiWordW = QUANTUM_W + 1;
+  localparam int EcWordW = RC_W + 1;
+
+  typedef logic [BankIndexW-1:0] bank_index_t;
+
+  function automatic logic round_behind(round_t round, round_t ec);
+    round_t distance;
+    distance = round - ec;
+    return distance != '0 && !distance[RC_W-1];
+  endfunction
+
+  // configured quanta
+  quantum_t csr_read_bank[QuantumBanks];
+  quantum_t lookup_read_bank_s1[QuantumBanks];
+  quantum_t lookup_quantum_s1;
+
+  for (genvar bank = 0; bank < QuantumBanks; bank++) begin : g_quantum_bank
+    quantum_t quantum_q[BankDepth];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int index = 0; index < BankDepth; index++) begin
+          quantum_q[index] <= quantum_t'(QUANTUM_RESET);
+        end
+      end else begin
+        for (int index = 0; index < BankDepth; index++) begin
+          if (csr_sched_quantum_write_valid &&
+              csr_sched_quantum_write_flow == flow_t'(bank * BankDepth + index)) begin
+            quantum_q[index] <= csr_sched_quantum_write_value;
+          end
+        end
+      end
+    end
+
+    assign csr_read_bank[bank] = quantum_q[bank_index_t'(csr_sched_quantum_read_flow)];
+    assign lookup_read_bank_s1[bank] = quantum_q[bank_index_t'(ing_sched_lookup_flow_s1)];
+  end
+
+  if (QuantumBanks > 1) begin : g_quantum_select
+    assign sched_csr_quantum_read_value =
+        csr_read_bank[csr_sched_quantum_read_flow[FLOW_W-1:BankIndexW]];
+    assign lookup_quantum_s1 = lookup_read_bank_s1[ing_sched_lookup_flow_s1[FLOW_W-1:BankIndexW]];
+  end else begin : g_quantum_single
+    assign sched_csr_quantum_read_value = csr_read_bank[0];
+    assign lookup_quantum_s1 = lookup_read_bank_s1[0];
+  end
+
+  // per-flow flags
+  logic [NUM_FLOWS-1:0] stale_q;
+  logic [NUM_FLOWS-1:0] stale_d;
+  logic [NUM_FLOWS-1:0] fresh_q;
+  logic [NUM_FLOWS-1:0] fresh_d;
+
+  // arrival lookup, read in s1 and used in s2
+  logic lookup_valid_q;
+  flow_t lookup_flow_q;
+  quantum_t lookup_quantum_q;
+  logic lookup_forward_q;
+  round_t lookup_forward_ec_q;
+  logic [EcWordW-1:0] arrival_ec_word_s2;
+  logic arrival_ec_bad_s2;
+
+  // selection read, issued in s2 and used in s3
+  logic select_valid_q;
+  flow_t select_flow_q;
+  logic select_forward_charge_q;
+  credit_t select_forward_credit_q;
+  logic select_forward_activate_q;
+  quantum_t select_forward_phi_q;
+  logic select_forward_fresh_q;
+  logic [CreditWordW-1:0] select_credit_word_s3;
+  logic [PhiWordW-1:0] select_phi_word_s3;
+  logic select_credit_bad_s3;
+  logic select_phi_bad_s3;
+  logic select_fresh_s3;
+
+  // aging sweep
+  flow_t sweep_flow_q;
+  logic sweep_check_valid_q;
+  flow_t sweep_check_flow_q;
+  logic sweep_forward_q;
+  round_t sweep_forward_ec_q;
+  logic [EcWordW-1:0] sweep_ec_word;
+  round_t sweep_ec;
+  logic sweep_used;
+  logic sweep_bad;
+  logic sweep_mark;
+
+  // storage
+  ro_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(CreditWordW)
+  ) u_credit_ram (
+      .clk  (clk),
+      .re   (ebrr_flowtab_select_valid_s2),
+      .raddr(ebrr_flowtab_select_flow_s2),
+      .rdata(select_credit_word_s3),
+      .we   (ebrr_flowtab_charge_valid_s2),
+      .waddr(ebrr_flowtab_charge_flow_s2),
+      .wmask('1),
+      .wdata({^ebrr_flowtab_charge_credit_s2, ebrr_flowtab_charge_credit_s2})
+  );
+
+  ro_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(PhiWordW)
+  ) u_phi_ram (
+      .clk  (clk),
+      .re   (ebrr_flowtab_select_valid_s2),
+      .raddr(ebrr_flowtab_select_flow_s2),
+      .rdata(select_phi_word_s3),
+      .we   (ebrr_flowtab_activate_valid_s2),
+      .waddr(ebrr_flowtab_activate_flow_s2),
+      .wmask('1),
+      .wdata({^lookup_quantum_q, lookup_quantum_q})
+  );
+
+  // two copies of EC give the activation and the sweep a read port each
+  ro_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(EcWordW)
+  ) u_ec_ram (
+      .clk  (clk),
+      .re   (ing_sched_lookup_valid_s1),
+      .raddr(ing_sched_lookup_flow_s1),
+      .rdata(arrival_ec_word_s2),
+      .we   (ebrr_flowtab_charge_valid_s2),
+      .waddr(ebrr_flowtab_charge_flow_s2),
+      .wmask('1),
+      .wdata({^ebrr_flowtab_charge_ec_s2, ebrr_flowtab_charge_ec_s2})
+  );
+
+  ro_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(EcWordW)
+  ) u_ec_sweep_ram (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(sweep_flow_q),
+      .rdata(sweep_ec_word),
+      .we   (ebrr_flowtab_charge_valid_s2),
+      .waddr(ebrr_flowtab_charge_flow_s2),
+      .wmask('1),
+      .wdata({^ebrr_flowtab_charge_ec_s2, ebrr_flowtab_charge_ec_s2})
+  );
+
+  // arrival: EC, stale and the fresh decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      lookup_flow_q <= '0;
+      lookup_forward_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= ing_sched_lookup_valid_s1;
+      if (ing_sched_lookup_valid_s1) begin
+        lookup_flow_q <= ing_sched_lookup_flow_s1;
+        lookup_forward_q <= ebrr_flowtab_charge_valid_s2 &&
+                            ebrr_flowtab_charge_flow_s2 == ing_sched_lookup_flow_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_sched_lookup_valid_s1) begin
+      lookup_quantum_q <= lookup_quantum_s1;
+      lookup_forward_ec_q <= ebrr_flowtab_charge_ec_s2;
+    end
+  end
+
+  assign flowtab_ebrr_arrival_ec_s2 = lookup_forward_q ? lookup_forward_ec_q :
+                                      arrival_ec_word_s2[RC_W-1:0];
+  assign arrival_ec_bad_s2 = !lookup_forward_q && !stale_q[lookup_flow_q] && ^arrival_ec_word_s2;
+
+  // a damaged EC starts the flow afresh, which keeps the credit bound
+  assign flowtab_ebrr_arrival_fresh_s2 = stale_q[lookup_flow_q] || arrival_ec_bad_s2 ||
+                                         round_behind(
+      ebrr_flowtab_round, flowtab_ebrr_arrival_ec_s2
+  );
+  assign flowtab_ebrr_arrival_parity_error_s2 = lookup_valid_q && arrival_ec_bad_s2;
+
+  // selection read with forwarding of the same cycle's writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+      select_flow_q <= '0;
+      select_forward_charge_q <= 1'b0;
+      select_forward_activate_q <= 1'b0;
+    end else begin
+      select_valid_q <= ebrr_flowtab_select_valid_s2;
+      if (ebrr_flowtab_select_valid_s2) begin
+        select_flow_q <= ebrr_flowtab_select_flow_s2;
+        select_forward_charge_q <= ebrr_flowtab_charge_valid_s2 &&
+                                   ebrr_flowtab_charge_flow_s2 == ebrr_flowtab_select_flow_s2;
+        select_forward_activate_q <= ebrr_flowtab_activate_valid_s2 &&
+                                     ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebrr_flowtab_select_valid_s2) begin
+      select_forward_credit_q <= ebrr_flowtab_charge_credit_s2;
+      select_forward_phi_q <= lookup_quantum_q;
+      select_forward_fresh_q <= flowtab_ebrr_arrival_fresh_s2;
+    end
+  end
+
+  assign select_fresh_s3 = select_forward_activate_q ? select_forward_fresh_q :
+                           fresh_q[select_flow_q];
+  assign select_credit_bad_s3 = !select_forward_charge_q && !select_fresh_s3 &&
+                                ^select_credit_word_s3;
+  assign select_phi_bad_s3 = !select_forward_activate_q && ^select_phi_word_s3;
+
+  assign flowtab_ebrr_select_credit_s3 = select_forward_charge_q ? select_forward_credit_q :
+                                         credit_t'(select_credit_word_s3[CREDIT_W-1:0]);
+  assign flowtab_ebrr_select_phi_s3 = select_forward_activate_q ? select_forward_phi_q :
+                                      select_phi_word_s3[QUANTUM_W-1:0];
+
+  // a damaged credit is replaced by a full quantum
+  assign flowtab_ebrr_select_fresh_s3 = select_fresh_s3 || select_credit_bad_s3;
+  assign flowtab_ebrr_select_parity_error_s3 = select_valid_q &&
+                                               (select_credit_bad_s3 || select_phi_bad_s3);
+
+  // aging sweep, one flow per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_flow_q <= '0;
+      sweep_check_valid_q <= 1'b0;
+      sweep_check_flow_q <= '0;
+      sweep_forward_q <= 1'b0;
+    end else begin
+      sweep_flow_q <= sweep_flow_q + 1'b1;
+      sweep_check_valid_q <= 1'b1;
+      sweep_check_flow_q <= sweep_flow_q;
+      sweep_forward_q <= ebrr_flowtab_charge_valid_s2 &&
+                         ebrr_flowtab_charge_flow_s2 == sweep_flow_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_forward_ec_q <= ebrr_flowtab_charge_ec_s2;
+  end
+
+  assign sweep_ec = sweep_forward_q ? sweep_forward_ec_q : sweep_ec_word[RC_W-1:0];
+  assign sweep_used = sweep_check_valid_q && ebrr_flowtab_flow_idle[sweep_check_flow_q] &&
+                      !stale_q[sweep_check_flow_q];
+  assign sweep_bad = !sweep_forward_q && ^sweep_ec_word;
+  assign sweep_mark = sweep_used && (sweep_bad || round_behind(ebrr_flowtab_round, sweep_ec));
+  assign flowtab_ebrr_sweep_parity_error = sweep_used && sweep_bad;
+  assign flowtab_ebrr_sweep_flow = sweep_check_flow_q;
+
+  // flag updates
+  always_comb begin
+    stale_d = stale_q;
+    fresh_d = fresh_q;
+    if (sweep_mark) begin
+      stale_d[sweep_check_flow_q] = 1'b1;
+    end
+    if (ebrr_flowtab_charge_valid_s2) begin
+      stale_d[ebrr_flowtab_charge_flow_s2] = 1'b0;
+    end
+    if (select_valid_q) begin
+      fresh_d[select_flow_q] = 1'b0;
+    end
+    if (ebrr_flowtab_activate_valid_s2) begin
+      fresh_d[ebrr_flowtab_activate_flow_s2] = flowtab_ebrr_arrival_fresh_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '1;
+      fresh_q <= '0;
+    end else begin
+      stale_q <= stale_d;
+      fresh_q <= fresh_d;
+    end
+  end
+
+endmodule
