@@ -1,0 +1,1820 @@
+`timescale 1ns / 1ps
+
+module ro_tm_tb;
+  import ro_pkg::*;
+  import ro_sample_pkg::*;
+  import ro_tb_pkg::*;
+
+  localparam realtime HalfPeriod = 1.25ns;
+  localparam realtime EdgeSkew = 0.3ns;
+  localparam int ErrorsShown = 40;
+  localparam int PickWindow = 64;
+  localparam int ResetQuietCycles = 3;
+  localparam int ApbWaitLimit = 16;
+  localparam int AckLoopCycles = 48;
+  // the port uses an acknowledge up to 5 cycles after it arrives, the rest of the loop is the receiver's
+  localparam int AckDelayDefault = AckLoopCycles - 5;
+  localparam int NoPacket = -1;
+
+  // ports
+  logic clk;
+  logic rst_n;
+  logic xbar_valid;
+  xbar_flit_t xbar_flit;
+  logic xbar_ready;
+  logic [NUM_FLOWS-1:0] xbar_xoff;
+  logic link_valid;
+  link_flit_t link_flit;
+  logic [CREDIT_RETURN_W-1:0] link_credit_return;
+  logic ack_valid;
+  link_ack_t ack;
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  ro_tm dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xbar_valid(xbar_valid),
+      .xbar_flit(xbar_flit),
+      .xbar_ready(xbar_ready),
+      .xbar_xoff(xbar_xoff),
+      .link_valid(link_valid),
+      .link_flit(link_flit),
+      .link_credit_return(link_credit_return),
+      .ack_valid(ack_valid),
+      .ack(ack),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  ro_ref_pkg::ro_ref_model model;
+
+  // test control
+  string test_name;
+  int unsigned seed;
+  int errors;
+  bit verbose;
+  longint cycle;
+  longint cycle_limit;
+  bit started;
+  bit random_seeded;
+
+  // reset tracking, cycles with rst_n high since it last rose
+  int since_reset;
+
+  // crossbar model
+  tb_packet xbar_pending[$];
+  tb_packet xbar_packet;
+  int xbar_index;
+  int xbar_serial;
+  bit xbar_obey_xoff;
+  int xbar_gap_percent;
+  bit xbar_next_valid;
+  xbar_flit_t xbar_next_flit;
+  logic [NUM_FLOWS-1:0] xoff_history[XOFF_LAG+1];
+  int xbar_flow_pending[NUM_FLOWS];
+  longint xbar_transfers;
+  longint xbar_last_transfer;
+  longint xbar_head_transfer_cycle;
+
+  // port intake as predicted from the transfers
+  bit intake_open;
+  bit intake_drop;
+  int intake_length;
+  tb_expect intake_expect;
+  int max_pkt_len_setting;
+  bit headless_run;
+  int headless_runs;
+
+  // scoreboard and link monitor
+  tb_expect expect_queue[NUM_FLOWS][$];
+  int expect_outstanding;
+  tb_expect link_expect;
+  bit link_open;
+  int link_flow;
+  int link_index;
+  longint expected_count[NUM_COUNTERS];
+  bit count_known[NUM_COUNTERS];
+  int order_flow[$];
+  int order_length[$];
+  longint order_cycle[$];
+  longint link_flits;
+  longint link_last_cycle;
+  longint latency_max_seen;
+  longint latency_last;
+
+  // receiver model
+  int rx_credit_delay;
+  int rx_ack_delay;
+  int rx_ack_interval;
+  int rx_ack_damage_percent;
+  int rx_ack_drop_percent;
+  int rx_stall_permille;
+  int rx_stall_max;
+  bit rx_hold;
+  longint rx_stall_until;
+  longint rx_credit_due[$];
+  longint rx_ack_due_cycle[$];
+  longint rx_ack_due_index[$];
+  longint rx_ack_ready;
+  longint rx_ack_last;
+  longint rx_flits;
+  longint rx_acked;
+  int rx_outstanding;
+  seq_t rx_seq;
+  bit rx_nak_request;
+  logic [CREDIT_RETURN_W-1:0] rx_next_credit;
+  bit rx_next_ack_valid;
+  link_ack_t rx_next_ack;
+  bit rx_next_ack_good;
+  longint rx_next_ack_index;
+  bit rx_ack_good;
+  longint rx_ack_index;
+
+  // register interface
+  int apb_access_cycles;
+  bit writer_stop;
+  int link_packets[NUM_FLOWS];
+
+  // clock
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  // error reporting
+  function automatic void tb_error(string message);
+    errors++;
+    if (errors <= ErrorsShown) $display("%0t cycle %0d ERROR %s", $time, cycle, message);
+    if (errors == ErrorsShown) $display("further errors are counted only");
+  endfunction
+
+  function automatic void end_test();
+    model.final_report();
+    errors += model.error_count();
+    if (errors == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED (%0d errors)", test_name, errors);
+      $fatal(1, "errors found");
+    end
+  endfunction
+
+  function automatic data_t random_data();
+    data_t data;
+    for (int i = 0; i < DATA_W / 32; i++) data[32*i+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return (high <= low) ? low : low + int'($urandom_range(high - low, 0));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99, 0)) < percent;
+  endfunction
+
+  // state lost with a reset of the port
+  function automatic void forget_port_state();
+    for (int f = 0; f < NUM_FLOWS; f++) expect_queue[f].delete();
+    expect_outstanding = 0;
+    intake_open = 1'b0;
+    intake_drop = 1'b0;
+    intake_expect = null;
+    headless_run = 1'b0;
+    headless_runs = 0;
+    link_open = 1'b0;
+    link_expect = null;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      expected_count[i] = 0;
+      count_known[i] = 1'b1;
+    end
+    max_pkt_len_setting = MAX_PKT_LEN;
+    rx_credit_due.delete();
+    rx_ack_due_cycle.delete();
+    rx_ack_due_index.delete();
+    rx_ack_ready = -1;
+    rx_ack_last = -1000;
+    rx_flits = 0;
+    rx_acked = 0;
+    rx_outstanding = 0;
+    rx_seq = '0;
+    rx_nak_request = 1'b0;
+    rx_stall_until = 0;
+  endfunction
+
+  function automatic void receiver_defaults();
+    rx_credit_delay = 2;
+    rx_ack_delay = AckDelayDefault;
+    rx_ack_interval = 4;
+    rx_ack_damage_percent = 0;
+    rx_ack_drop_percent = 0;
+    rx_stall_permille = 0;
+    rx_stall_max = 50;
+    rx_hold = 1'b0;
+`ifdef RO_PROOF_SIZE
+    // four replay slots would hold the link to one flit per loop
+    rx_ack_delay = 2;
+    rx_ack_interval = 1;
+`endif
+  endfunction
+
+  // outputs held low in and just after reset
+  function automatic void check_reset_outputs();
+    if (since_reset > ResetQuietCycles) return;
+    if (xbar_ready !== 1'b0) tb_error("xbar_ready not low in or just after reset");
+    if (link_valid !== 1'b0) tb_error("link_valid not low in or just after reset");
+    if (xbar_xoff !== '0) tb_error("xbar_xoff not low in or just after reset");
+    if (pready !== 1'b0) tb_error("pready not low in or just after reset");
+    if (irq !== 1'b0) tb_error("irq not low in or just after reset");
+  endfunction
+
+  function automatic void monitor_apb();
+    if (!rst_n || !psel) begin
+      apb_access_cycles = 0;
+      return;
+    end
+    if (!penable) begin
+      apb_access_cycles = 0;
+      return;
+    end
+    apb_access_cycles++;
+    if (pready === 1'b1) begin
+      if (apb_access_cycles != 2)
+        tb_error($sformatf(
+                 "pready after %0d access cycles, one wait state expected", apb_access_cycles));
+      apb_access_cycles = 0;
+    end
+  endfunction
+
+  // receiver side checks of one link flit
+  function automatic void receive_flit();
+    if (link_flit.seq !== rx_seq)
+      tb_error($sformatf("link seq %0d, expected %0d", link_flit.seq, rx_seq));
+    rx_seq = link_flit.seq + 1'b1;
+    if (link_flit.crc !== link_crc(link_flit))
+      tb_error($sformatf(
+               "link crc %08h, expected %08h (seq %0d)",
+               link_flit.crc,
+               link_crc(
+                   link_flit
+               ),
+               link_flit.seq
+               ));
+    rx_outstanding++;
+    if (rx_outstanding > LINK_CREDITS)
+      tb_error($sformatf("%0d flits held downstream, only %0d credits", rx_outstanding, LINK_CREDITS
+               ));
+    if (rx_flits + 1 - rx_acked > REPLAY_DEPTH)
+      tb_error($sformatf(
+               "%0d flits unacknowledged, at most %0d", rx_flits + 1 - rx_acked, REPLAY_DEPTH));
+    rx_credit_due.push_back(cycle + rx_credit_delay);
+    rx_ack_due_cycle.push_back(cycle + rx_ack_delay);
+    rx_ack_due_index.push_back(rx_flits);
+    rx_flits++;
+  endfunction
+
+  // scoreboard check of one link flit against what the crossbar delivered
+  function automatic void score_flit();
+    int flow = int'(link_flit.flow);
+    bit loose;
+    bit last;
+    if (link_flit.head) begin
+      if (link_open)
+        tb_error($sformatf("head of flow %0d inside a packet of flow %0d", flow, link_flow));
+      link_open  = 1'b1;
+      link_flow  = flow;
+      link_index = 0;
+      if (expect_queue[flow].size() == 0) begin
+        tb_error($sformatf("packet of flow %0d that the crossbar did not deliver", flow));
+        link_expect = null;
+      end else begin
+        link_expect = expect_queue[flow].pop_front();
+        expect_outstanding--;
+        latency_last = cycle - link_expect.head_cycle;
+        if (latency_last > latency_max_seen) latency_max_seen = latency_last;
+      end
+    end else begin
+      if (!link_open) begin
+        tb_error($sformatf("flit of flow %0d outside a packet", flow));
+        return;
+      end
+      if (flow != link_flow)
+        tb_error($sformatf("flit of flow %0d inside a packet of flow %0d", flow, link_flow));
+    end
+
+    if (link_expect != null) begin
+      if (link_index >= link_expect.data.size()) begin
+        tb_error($sformatf(
+                 "flow %0d packet %0d: link flit %0d not delivered by the crossbar",
+                 flow,
+                 link_expect.serial,
+                 link_index
+                 ));
+      end else begin
+        loose = link_expect.loose_from >= 0 && link_index >= link_expect.loose_from;
+        last  = link_expect.complete && link_index == link_expect.data.size() - 1;
+        if (loose) begin
+          if (link_index == link_expect.loose_from && !link_flit.stomp)
+            tb_error($sformatf(
+                     "flow %0d packet %0d: flit %0d with a parity error sent without stomp",
+                     flow,
+                     link_expect.serial,
+                     link_index
+                     ));
+        end else if (link_flit.stomp !== link_expect.stomp[link_index]) begin
+          tb_error($sformatf(
+                   "flow %0d packet %0d: flit %0d stomp %0b, expected %0b",
+                   flow,
+                   link_expect.serial,
+                   link_index,
+                   link_flit.stomp,
+                   link_expect.stomp[link_index]
+                   ));
+        end
+        if (!link_flit.stomp && link_flit.data !== link_expect.data[link_index])
+          tb_error(
+              $sformatf(
+              "flow %0d packet %0d: flit %0d data differs", flow, link_expect.serial, link_index));
+        if (link_flit.tail && !last && !(loose && link_flit.stomp))
+          tb_error($sformatf(
+                   "flow %0d packet %0d: tail on flit %0d of %0d",
+                   flow,
+                   link_expect.serial,
+                   link_index,
+                   link_expect.data.size()
+                   ));
+        if (!link_flit.tail && last)
+          tb_error($sformatf(
+                   "flow %0d packet %0d: no tail on its last flit %0d",
+                   flow,
+                   link_expect.serial,
+                   link_index
+                   ));
+      end
+    end
+    link_index++;
+
+    if (link_flit.tail) begin
+      link_open = 1'b0;
+      order_flow.push_back(flow);
+      order_length.push_back(link_index);
+      order_cycle.push_back(cycle);
+      link_packets[flow]++;
+      if (verbose) $display("%0d link packet flow %0d length %0d", cycle, flow, link_index);
+    end
+  endfunction
+
+  function automatic void monitor_link();
+    if (!rst_n) return;
+    if (link_valid !== 1'b1) begin
+      if (link_flit !== '0) tb_error("link fields not zero while link_valid is low");
+      return;
+    end
+    link_flits++;
+    link_last_cycle = cycle;
+    expected_count[CntFlitSent]++;
+    if (link_flit.tail) expected_count[CntPktSent]++;
+    if (link_flit.tail && link_flit.stomp) expected_count[CntStompSent]++;
+    receive_flit();
+    score_flit();
+  endfunction
+
+  // credits and acknowledges driven in this cycle
+  function automatic void account_receiver_inputs();
+    if (!rst_n) return;
+    rx_outstanding -= int'(link_credit_return);
+    if (ack_valid && rx_ack_good && rx_ack_index + 1 > rx_acked) rx_acked = rx_ack_index + 1;
+  endfunction
+
+  function automatic void receiver_step();
+    longint next = cycle + 1;
+    int credits = 0;
+    rx_next_credit = '0;
+    rx_next_ack_valid = 1'b0;
+    rx_next_ack = '0;
+    rx_next_ack_good = 1'b0;
+    rx_next_ack_index = 0;
+    if (!rst_n || since_reset <= ResetQuietCycles) return;
+
+    // credits
+    if (!rx_hold && next >= rx_stall_until) begin
+      if (rx_stall_permille > 0 && int'($urandom_range(999, 0)) < rx_stall_permille) begin
+        rx_stall_until = next + random_range(1, rx_stall_max);
+      end else begin
+        while (rx_credit_due.size() > 0 && rx_credit_due[0] <= next && credits < 3) begin
+          void'(rx_credit_due.pop_front());
+          credits++;
+        end
+      end
+    end
+    rx_next_credit = CREDIT_RETURN_W'(credits);
+
+    // acknowledges
+    while (rx_ack_due_cycle.size() > 0 && rx_ack_due_cycle[0] <= next) begin
+      void'(rx_ack_due_cycle.pop_front());
+      rx_ack_ready = rx_ack_due_index.pop_front();
+    end
+    if (rx_nak_request && rx_flits > rx_acked) begin
+      rx_nak_request = 1'b0;
+      rx_next_ack_valid = 1'b1;
+      rx_next_ack.nak = 1'b1;
+      rx_next_ack.seq = seq_t'(rx_flits - 1);
+      rx_next_ack.check = ack_check(1'b1, rx_next_ack.seq);
+      expected_count[CntNak]++;
+    end else if (rx_ack_ready >= rx_acked && next - rx_ack_last >= rx_ack_interval) begin
+      rx_ack_last = next;
+      if (!chance(rx_ack_drop_percent)) begin
+        rx_next_ack_valid = 1'b1;
+        rx_next_ack.nak   = 1'b0;
+        rx_next_ack.seq   = seq_t'(rx_ack_ready);
+        rx_next_ack.check = ack_check(1'b0, rx_next_ack.seq);
+        if (chance(rx_ack_damage_percent)) begin
+          rx_next_ack.check ^= ACK_CHECK_W'(1) << $urandom_range(ACK_CHECK_W - 1, 0);
+          expected_count[CntAckDamaged]++;
+        end else begin
+          rx_next_ack_good  = 1'b1;
+          rx_next_ack_index = rx_ack_ready;
+        end
+      end
+    end
+  endfunction
+
+  // crossbar flit of a packet
+  function automatic xbar_flit_t make_flit(tb_packet packet, int index);
+    xbar_flit_t flit;
+    flit.data   = packet.data[index];
+    flit.head   = packet.has_head && index == 0;
+    flit.tail   = packet.has_tail && index == packet.data.size() - 1;
+    flit.flow   = flit.head ? flow_t'(packet.flow) : flow_t'($urandom);
+    flit.parity = even_parity(flit.data);
+    if (index == packet.bad_parity_flit)
+      flit.parity ^= NUM_WORDS'(1) << $urandom_range(NUM_WORDS - 1, 0);
+    return flit;
+  endfunction
+
+  function automatic tb_packet pick_packet();
+    bit seen[int];
+    for (int i = 0; i < xbar_pending.size() && i < PickWindow; i++) begin
+      tb_packet packet = xbar_pending[i];
+      if (!packet.has_head) begin
+        if (i != 0) break;
+      end else begin
+        if (seen.exists(packet.flow)) continue;
+        seen[packet.flow] = 1'b1;
+        if (xbar_obey_xoff && xoff_history[XOFF_LAG-1][packet.flow]) continue;
+      end
+      xbar_pending.delete(i);
+      if (packet.has_head) xbar_flow_pending[packet.flow]--;
+      return packet;
+    end
+    return null;
+  endfunction
+
+  // what the port must store of a transferred flit
+  function automatic void intake_flit(tb_packet packet, int index, xbar_flit_t flit);
+    bit bad_parity = index == packet.bad_parity_flit;
+    if (flit.head) begin
+      xbar_head_transfer_cycle = cycle;
+      headless_run = 1'b0;
+      if (intake_open) begin
+        expected_count[CntMissingTail]++;
+        count_known[CntFlitIn] = 1'b0;
+        count_known[CntPktIn]  = 1'b0;
+        if (!intake_drop && intake_expect != null) begin
+          intake_expect.data.push_back('0);
+          intake_expect.stomp.push_back(1'b1);
+          intake_expect.complete = 1'b1;
+        end
+      end
+      intake_open   = 1'b1;
+      intake_length = 1;
+      intake_expect = null;
+      if (packet.predicted_discard) begin
+        intake_drop = 1'b1;
+        expected_count[CntDiscardXoff]++;
+      end else begin
+        intake_drop = 1'b0;
+        intake_expect = new();
+        intake_expect.flow = int'(flit.flow);
+        intake_expect.serial = packet.serial;
+        intake_expect.head_cycle = cycle;
+        expect_queue[intake_expect.flow].push_back(intake_expect);
+        expect_outstanding++;
+        store_flit(flit, bad_parity);
+      end
+    end else if (!intake_open) begin
+      expected_count[CntDiscardHeadless]++;
+      if (!headless_run) headless_runs++;
+      headless_run = 1'b1;
+      if (bad_parity) count_known[CntParityError] = 1'b0;
+    end else if (intake_drop) begin
+      if (flit.tail) intake_open = 1'b0;
+    end else begin
+      intake_length++;
+      store_flit(flit, bad_parity);
+    end
+  endfunction
+
+  function automatic void store_flit(xbar_flit_t flit, bit bad_parity);
+    intake_expect.data.push_back(flit.data);
+    intake_expect.stomp.push_back(1'b0);
+    expected_count[CntFlitIn]++;
+    if (bad_parity) begin
+      expected_count[CntParityError]++;
+      if (intake_expect.loose_from < 0) intake_expect.loose_from = intake_expect.data.size() - 1;
+    end
+    if (flit.tail) begin
+      expected_count[CntPktIn]++;
+      intake_expect.complete = 1'b1;
+      intake_open = 1'b0;
+    end else if (intake_length >= max_pkt_len_setting) begin
+      expected_count[CntOverlength]++;
+      expected_count[CntPktIn]++;
+      intake_expect.stomp[intake_expect.stomp.size()-1] = 1'b1;
+      intake_expect.complete = 1'b1;
+      intake_drop = 1'b1;
+    end
+  endfunction
+
+  function automatic void crossbar_step();
+    bit transfer = rst_n && xbar_valid && xbar_ready;
+
+    // discard rule of a head first presented in this cycle
+    if (xbar_valid && xbar_packet != null && xbar_index == 0 && xbar_packet.first_cycle == cycle
+        && xbar_packet.has_head) begin
+      bit all_high = 1'b1;
+      for (int k = 0; k <= XOFF_LAG; k++) all_high &= xoff_history[k][xbar_packet.flow];
+      xbar_packet.predicted_discard = all_high;
+      if (all_high && xbar_obey_xoff)
+        tb_error($sformatf(
+                 "crossbar presented a head of flow %0d against its xoff", xbar_packet.flow));
+    end
+
+    if (transfer) begin
+      xbar_transfers++;
+      xbar_last_transfer = cycle;
+      intake_flit(xbar_packet, xbar_index, xbar_flit);
+      xbar_index++;
+      if (xbar_index == xbar_packet.data.size()) xbar_packet = null;
+    end
+
+    // presentation in the next cycle
+    if (xbar_valid && !transfer) begin
+      xbar_next_valid = 1'b1;
+      xbar_next_flit  = xbar_flit;
+    end else begin
+      xbar_next_valid = 1'b0;
+      xbar_next_flit = xbar_flit;
+      xbar_next_flit.head = 1'($urandom);
+      xbar_next_flit.tail = 1'($urandom);
+      if (!chance(xbar_gap_percent)) begin
+        if (xbar_packet == null) begin
+          xbar_packet = pick_packet();
+          if (xbar_packet != null) begin
+            xbar_index = 0;
+            xbar_packet.first_cycle = cycle + 1;
+          end
+        end
+        if (xbar_packet != null) begin
+          xbar_next_valid = 1'b1;
+          xbar_next_flit  = make_flit(xbar_packet, xbar_index);
+        end
+      end
+    end
+  endfunction
+
+  function automatic tm_sample_t take_sample();
+    tm_sample_t sample;
+    sample.rst_n = rst_n;
+    sample.xbar_valid = xbar_valid;
+    sample.xbar_flit = xbar_flit;
+    sample.xbar_ready = xbar_ready;
+    sample.xbar_xoff = xbar_xoff;
+    sample.link_valid = link_valid;
+    sample.link_flit = link_flit;
+    sample.link_credit_return = link_credit_return;
+    sample.ack_valid = ack_valid;
+    sample.ack = ack;
+    sample.apb_done = psel && penable && pready;
+    sample.apb_write = pwrite;
+    sample.apb_addr = paddr;
+    sample.apb_wdata = pwdata;
+    sample.apb_rdata = prdata;
+    sample.apb_slverr = pslverr;
+    sample.irq = irq;
+    return sample;
+  endfunction
+
+  // every cycle, at the falling edge where all ports are settled
+  always @(negedge clk) begin
+    if (started) begin
+      if (!random_seeded) begin
+        void'($urandom(seed ^ 32'h6c8e_9cf5));
+        random_seeded = 1'b1;
+      end
+      cycle++;
+      model.sample(cycle, take_sample());
+
+      for (int k = XOFF_LAG; k > 0; k--) xoff_history[k] = xoff_history[k-1];
+      xoff_history[0] = rst_n ? xbar_xoff : '0;
+      if (!rst_n) begin
+        since_reset = 0;
+        forget_port_state();
+      end else if (since_reset < 1_000_000) begin
+        since_reset++;
+      end
+
+      check_reset_outputs();
+      monitor_apb();
+      monitor_link();
+      account_receiver_inputs();
+      crossbar_step();
+      receiver_step();
+
+      if (cycle > cycle_limit) begin
+        tb_error($sformatf("cycle budget of %0d exceeded", cycle_limit));
+        end_test();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started) begin
+      xbar_valid <= xbar_next_valid;
+      xbar_flit <= xbar_next_flit;
+      link_credit_return <= rx_next_credit;
+      ack_valid <= rx_next_ack_valid;
+      ack <= rx_next_ack;
+      rx_ack_good <= rx_next_ack_good;
+      rx_ack_index <= rx_next_ack_index;
+    end
+  end
+
+  // test thread helpers, each returns just after a rising edge
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_port(int low_cycles);
+    #(EdgeSkew) rst_n = 1'b0;
+    repeat (low_cycles) @(posedge clk);
+    #(EdgeSkew) rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_port_ready();
+    while (!(rst_n && since_reset > ResetQuietCycles)) @(posedge clk);
+  endtask
+
+  // drives after the edge, two nonblocking writes of psel in one step were seen to lose the later one
+  task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit slverr);
+    int waits = 0;
+    #(EdgeSkew);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = write ? wdata : $urandom;
+    pstrb = 4'($urandom);
+    pprot = 3'($urandom);
+    @(posedge clk);
+    #(EdgeSkew);
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready === 1'b1) break;
+      if (++waits > ApbWaitLimit) begin
+        tb_error($sformatf("no pready for the access to %04h", address));
+        break;
+      end
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    @(posedge clk);
+    #(EdgeSkew);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(logic [15:0] address, logic [31:0] value, bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(1'b1, address, value, rdata, slverr);
+    if (slverr !== expect_error)
+      tb_error($sformatf(
+               "write %08h to %04h: pslverr %0b, expected %0b", value, address, slverr, expect_error
+               ));
+    if (address == RegMaxPktLen && !slverr) max_pkt_len_setting = int'(value);
+  endtask
+
+  task automatic reg_read(logic [15:0] address, output logic [31:0] value,
+                          input bit expect_error = 1'b0);
+    bit slverr;
+    apb_access(1'b0, address, '0, value, slverr);
+    if (slverr !== expect_error)
+      tb_error($sformatf("read of %04h: pslverr %0b, expected %0b", address, slverr, expect_error));
+  endtask
+
+  task automatic reg_check(logic [15:0] address, logic [31:0] expected, string name);
+    logic [31:0] value;
+    reg_read(address, value);
+    if (value !== expected)
+      tb_error($sformatf("%s (%04h) reads %08h, expected %08h", name, address, value, expected));
+  endtask
+
+  task automatic set_quantum(int flow, int quantum);
+    reg_write(quantum_addr(flow), 32'(quantum));
+  endtask
+
+  function automatic tb_packet new_packet(int flow, int length);
+    tb_packet packet = new();
+    packet.flow   = flow;
+    packet.serial = xbar_serial++;
+    for (int i = 0; i < length; i++) packet.data.push_back(random_data());
+    return packet;
+  endfunction
+
+  function automatic void queue_packet(tb_packet packet);
+    xbar_pending.push_back(packet);
+    if (packet.has_head) xbar_flow_pending[packet.flow]++;
+  endfunction
+
+  function automatic void send(int flow, int length);
+    queue_packet(new_packet(flow, length));
+  endfunction
+
+  function automatic bit crossbar_idle();
+    return xbar_pending.size() == 0 && xbar_packet == null && !xbar_valid;
+  endfunction
+
+  task automatic wait_pending(int limit);
+    while (xbar_pending.size() > limit) @(posedge clk);
+  endtask
+
+  task automatic wait_crossbar_idle();
+    while (!crossbar_idle()) @(posedge clk);
+  endtask
+
+  // everything delivered and the link quiet
+  task automatic wait_drain(int quiet = 16);
+    int idle = 0;
+    while (idle < quiet) begin
+      @(posedge clk);
+      if (crossbar_idle() && expect_outstanding == 0 && !link_open && !link_valid) idle++;
+      else idle = 0;
+    end
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] value;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (!count_known[i]) continue;
+      reg_read(counter_addr(i), value);
+      if (value !== 32'(expected_count[i]))
+        tb_error($sformatf("COUNTER[%0d] is %0d, expected %0d", i, value, expected_count[i]));
+    end
+  endtask
+
+  // packets between two link packets of one flow, counted by flow
+  function automatic int order_find(int flow, int nth);
+    int seen = 0;
+    foreach (order_flow[i]) begin
+      if (order_flow[i] == flow) begin
+        if (seen == nth) return i;
+        seen++;
+      end
+    end
+    return NoPacket;
+  endfunction
+
+  function automatic int order_count_between(int first, int last, int flow);
+    int count = 0;
+    for (int i = first + 1; i < last; i++) if (order_flow[i] == flow) count++;
+    return count;
+  endfunction
+
+  function automatic int order_longest_run(int flow, int first, int last);
+    int run = 0;
+    int longest = 0;
+    for (int i = first; i < last && i < order_flow.size(); i++) begin
+      run = (order_flow[i] == flow) ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+    return longest;
+  endfunction
+
+  function automatic int max_length(int limit);
+    return (limit < MAX_PKT_LEN) ? limit : MAX_PKT_LEN;
+  endfunction
+
+  function automatic int random_length();
+    return chance(50) ? random_range(1, max_length(8)) : random_range(1, MAX_PKT_LEN);
+  endfunction
+
+  // tests
+
+  task automatic test_smoke();
+    for (int i = 0; i < 12; i++) send(i % 4, random_range(1, max_length(8)));
+    wait_drain();
+    check_counters();
+  endtask
+
+  task automatic test_latency();
+    longint worst = 0;
+    for (int i = 0; i < 4; i++) begin
+      wait_drain();
+      wait_cycles(20);
+      send(i % NUM_FLOWS, (i == 0) ? 1 : random_range(1, max_length(6)));
+      wait_drain();
+      if (latency_last > 6)
+        tb_error($sformatf("head at an idle port left after %0d cycles", latency_last));
+      if (latency_last > worst) worst = latency_last;
+    end
+    $display("MEASURE latency %0d", worst);
+    check_counters();
+  endtask
+
+  task automatic quantum_writer(bit allow_bad);
+    while (!writer_stop) begin
+      int flow = random_range(0, NUM_FLOWS - 1);
+      wait_cycles(random_range(5, 60));
+      if (allow_bad && chance(15)) begin
+        reg_write(quantum_addr(flow), chance(50
+                  ) ? QUANTUM_MIN - 1 : QUANTUM_MAX + 1 + $urandom_range(3, 0) * 32'h1000_0000,
+                  1'b1);
+      end else begin
+        set_quantum(flow, random_range(QUANTUM_MIN, chance(50) ? 4 * QUANTUM_MIN : QUANTUM_MAX));
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    int flows = (NUM_FLOWS < 64) ? NUM_FLOWS : random_range(8, 64);
+    int first = random_range(0, NUM_FLOWS - flows);
+    int packets = (NUM_FLOWS < 64) ? 400 : 600;
+    xbar_gap_percent = random_range(0, 30);
+    rx_credit_delay = random_range(1, 20);
+    rx_ack_interval = random_range(1, 8);
+    rx_stall_permille = random_range(0, 8);
+    rx_ack_drop_percent = random_range(0, 5);
+    rx_ack_damage_percent = random_range(0, 5);
+    if (chance(50)) reg_write(RegFlowCap, 32'(random_range(MAX_PKT_LEN, BUF_FLITS)));
+    for (int i = 0; i < flows; i++)
+      if (chance(60)) set_quantum(first + i, random_range(QUANTUM_MIN, 8 * QUANTUM_MIN));
+    writer_stop = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < packets; i++) begin
+          send(first + random_range(0, flows - 1), random_length());
+          if (xbar_pending.size() > 32) wait_pending(16);
+        end
+        wait_crossbar_idle();
+        writer_stop = 1'b1;
+      end
+      quantum_writer(1'b1);
+    join
+    rx_stall_permille = 0;
+    rx_ack_drop_percent = 0;
+    rx_ack_damage_percent = 0;
+    wait_drain();
+    check_counters();
+  endtask
+
+  // blocks the link so that what the crossbar sends next is queued before any of it is scheduled
+  task automatic freeze_link(int blocker_flow);
+    rx_hold = 1'b1;
+    send(blocker_flow, (LINK_CREDITS < MAX_PKT_LEN) ? LINK_CREDITS + MAX_PKT_LEN / 4 : MAX_PKT_LEN);
+  endtask
+
+  task automatic thaw_link();
+    int held = 0;
+    while (!crossbar_idle() && held < 20) begin
+      @(posedge clk);
+      held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
+    end
+    wait_cycles(8);
+    rx_hold = 1'b0;
+  endtask
+
+  task automatic test_credit_zero();
+    int a = 1;
+    int b = 2;
+    int first;
+    int second;
+    set_quantum(a, QUANTUM_MIN);
+    set_quantum(b, QUANTUM_MIN);
+    freeze_link(0);
+    send(a, QUANTUM_MIN);
+    send(a, 1);
+    for (int i = 0; i < QUANTUM_MIN + 3; i++) send(b, 1);
+    thaw_link();
+    wait_drain();
+    first  = order_find(a, 0);
+    second = order_find(a, 1);
+    if (first == NoPacket || second == NoPacket) tb_error("packets of the charged flow missing");
+    else if (order_count_between(first, second, b) != QUANTUM_MIN)
+      tb_error($sformatf(
+               "C reached 0: %0d packets of the other flow before the next round, expected %0d",
+               order_count_between(
+                   first, second, b
+               ),
+               QUANTUM_MIN
+               ));
+
+    // one flit short leaves C = 1 and the flow stays in its round
+    if (NUM_FLOWS > 4) begin
+      a = 4;
+      b = 5;
+      set_quantum(a, QUANTUM_MIN);
+      set_quantum(b, QUANTUM_MIN);
+      order_flow.delete();
+      freeze_link(3);
+      send(a, QUANTUM_MIN - 1);
+      send(a, 1);
+      for (int i = 0; i < QUANTUM_MIN + 3; i++) send(b, 1);
+      thaw_link();
+      wait_drain();
+      first  = order_find(a, 0);
+      second = order_find(a, 1);
+      if (first == NoPacket || second == NoPacket) tb_error("packets of the charged flow missing");
+      else if (order_count_between(first, second, b) != 1)
+        tb_error($sformatf(
+                 "C = 1: %0d packets of the other flow in between, expected 1",
+                 order_count_between(
+                     first, second, b
+                 )
+                 ));
+    end
+    check_counters();
+  endtask
+
+  task automatic test_credit_long();
+    int a = 1;
+    int b = 2;
+    int phi = QUANTUM_MIN;
+    int rounds = 1 + (MAX_PKT_LEN - 1) / phi;
+    int expected = rounds * phi - 1;
+    int index[3];
+    set_quantum(a, phi);
+    set_quantum(b, phi);
+    freeze_link(0);
+    send(a, phi - 1);
+    send(a, MAX_PKT_LEN);
+    send(a, 1);
+    for (int i = 0; i < expected + 8; i++) send(b, 1);
+    thaw_link();
+    wait_drain();
+    for (int i = 0; i < 3; i++) index[i] = order_find(a, i);
+    if (index[2] == NoPacket) begin
+      tb_error("packets of the long flow missing");
+    end else begin
+      if (order_count_between(index[0], index[1], b) != 1)
+        tb_error($sformatf(
+                 "C = 1 before the long packet: %0d packets of the other flow, expected 1",
+                 order_count_between(
+                     index[0], index[1], b
+                 )
+                 ));
+      if (order_count_between(index[1], index[2], b) != expected)
+        tb_error($sformatf(
+                 "after the long packet: %0d packets of the other flow, expected %0d",
+                 order_count_between(
+                     index[1], index[2], b
+                 ),
+                 expected
+                 ));
+    end
+    check_counters();
+  endtask
+
+  // the idle flow's EC falls behind RC by more than half the counter range
+  task automatic test_rc_wrap();
+    int a = 1;
+    int b = 2;
+    int phi = QUANTUM_MIN;
+    int rounds = 1 + (MAX_PKT_LEN - phi) / phi;
+    int half = 1 << (RC_W - 1);
+    int between;
+    set_quantum(a, phi);
+    set_quantum(b, phi);
+
+    // a ends in debt and goes idle
+    send(a, MAX_PKT_LEN);
+    wait_drain();
+
+    // reactivated within its round: the debt is kept
+    order_flow.delete();
+    freeze_link(0);
+    for (int i = 0; i < (rounds + 1) * phi; i++) send(b, 1);
+    send(a, 1);
+    thaw_link();
+    wait_drain();
+    between = order_count_between(order_find(0, 0), order_find(a, 0), b);
+    if (order_find(a, 0) == NoPacket) tb_error("packet of the indebted flow missing");
+    else if (between != rounds * phi)
+      tb_error($sformatf(
+               "indebted flow served after %0d packets of a fresh flow, expected %0d",
+               between,
+               rounds * phi
+               ));
+
+    // b alone moves RC by one round per quantum of 1-flit packets
+    for (int i = 0; i < (half + half / 2 + 2) * phi; i++) begin
+      send(b, 1);
+      if (xbar_pending.size() > 16) wait_pending(8);
+    end
+    wait_drain();
+    wait_cycles(4096 + 64);
+
+    // idle across the wrap: a fresh quantum, served in the current round
+    order_flow.delete();
+    freeze_link(0);
+    for (int i = 0; i < 4 * phi; i++) send(b, 1);
+    send(a, 1);
+    thaw_link();
+    wait_drain();
+    between = order_count_between(order_find(0, 0), order_find(a, 0), b);
+    if (order_find(a, 0) == NoPacket) tb_error("packet of the stale flow missing");
+    else if (between > phi)
+      tb_error(
+          $sformatf(
+          "stale flow served after %0d packets of the other flow, not in the current round", between
+          ));
+    check_counters();
+  endtask
+
+  task automatic interleave(int a, int b, int count_a, int count_b);
+    int sent_a = 0;
+    int sent_b = 0;
+    while (sent_a < count_a || sent_b < count_b) begin
+      if (sent_b >= count_b || (sent_a < count_a && sent_a * count_b <= sent_b * count_a)) begin
+        send(a, 1);
+        sent_a++;
+      end else begin
+        send(b, 1);
+        sent_b++;
+      end
+      if (xbar_pending.size() > 24) wait_pending(12);
+    end
+  endtask
+
+  task automatic test_quantum_backlog();
+    int a = 1;
+    int b = 2;
+    int phi_old = QUANTUM_MIN;
+    int phi_new = (3 * QUANTUM_MIN < QUANTUM_MAX) ? 3 * QUANTUM_MIN : QUANTUM_MAX;
+    int fits = (BUF_FLITS - 2 * MAX_PKT_LEN) / 2;
+    int count = (4 * phi_old < fits) ? 4 * phi_old : fits;
+    bit all_queued = BUF_FLITS > 2 * count + 2 * MAX_PKT_LEN;
+    int run;
+    set_quantum(a, phi_old);
+    set_quantum(b, phi_old);
+
+    // rewritten while backlogged
+    freeze_link(0);
+    interleave(a, b, count, count);
+    wait_cycles(30);
+    set_quantum(a, phi_new);
+    thaw_link();
+    wait_drain();
+    run = order_longest_run(a, 0, order_flow.size());
+    if (all_queued && run > 2)
+      tb_error($sformatf("quantum rewritten while backlogged took effect (run of %0d)", run));
+
+    // activated again after going idle
+    order_flow.delete();
+    freeze_link(0);
+    interleave(a, b, 4 * phi_new, 4 * phi_old);
+    thaw_link();
+    wait_drain();
+    run = order_longest_run(a, 0, order_flow.size());
+    if (run < phi_new - phi_old)
+      tb_error($sformatf("new quantum not applied at the next activation (longest run %0d)", run));
+
+    // rewritten between activation and first selection
+    set_quantum(a, phi_old);
+    wait_drain();
+    order_flow.delete();
+    freeze_link(0);
+    send(a, 1);
+    wait_crossbar_idle();
+    wait_cycles(6);
+    set_quantum(a, phi_new);
+    interleave(a, b, count - 1, count);
+    thaw_link();
+    wait_drain();
+    run = order_longest_run(a, 0, order_flow.size());
+    if (all_queued && run > 2)
+      tb_error($sformatf("quantum written after activation took effect (run of %0d)", run));
+    check_counters();
+  endtask
+
+  task automatic test_stall_waiting();
+    longint sent;
+    freeze_link(0);
+    for (int f = 1; f < NUM_FLOWS; f++) begin
+      send(f, 1);
+      if (xbar_pending.size() > 32) wait_pending(16);
+    end
+    wait_crossbar_idle();
+    wait_cycles(20);
+    sent = link_flits;
+    wait_cycles(STALL_LIMIT_RESET + 500);
+    if (link_flits != sent) tb_error("flits left the port without credits");
+    if (link_open !== 1'b1 && LINK_CREDITS < MAX_PKT_LEN)
+      tb_error("the stall did not hold a packet open");
+    rx_hold = 1'b0;
+    wait_drain();
+    if (order_flow.size() != NUM_FLOWS)
+      tb_error($sformatf("%0d packets delivered, expected %0d", order_flow.size(), NUM_FLOWS));
+    check_counters();
+  endtask
+
+  task automatic test_cut_through();
+    longint first_cycle;
+    longint first_flits;
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    first_flits = link_flits;
+    for (int i = 0; i < 300; i++) send(1, 1 + (i % 2));
+    while (link_flits == first_flits) @(posedge clk);
+    first_cycle = cycle;
+    wait_drain();
+    $display("link idle cycles in the run: %0d",
+             (link_last_cycle - first_cycle + 1) - (link_flits - first_flits));
+    check_counters();
+  endtask
+
+  // the charge of flow 1 and the arrival of flow 2 are swept across each other
+  task automatic test_same_list();
+    for (int offset = -10; offset <= 8; offset++) begin
+      rx_hold = 1'b1;
+      send(0, LINK_CREDITS - 1);
+      send(1, 3);
+      send(1, 1);
+      wait_crossbar_idle();
+      wait_cycles(10);
+      if (offset < 0) begin
+        rx_hold = 1'b0;
+        wait_cycles(-offset);
+        send(2, 1);
+      end else begin
+        send(2, 1);
+        wait_cycles(offset);
+        rx_hold = 1'b0;
+      end
+      wait_drain();
+    end
+    check_counters();
+  endtask
+
+  task automatic test_single_idle();
+    for (int gap = 0; gap < 10; gap++) begin
+      wait_drain();
+      wait_cycles(10);
+      send(1, 1);
+      if (gap > 0) begin
+        wait_crossbar_idle();
+        wait_cycles(gap - 1);
+      end
+      send(2, random_range(1, 2));
+      wait_drain();
+      if (latency_max_seen > 6)
+        tb_error($sformatf("latency %0d at an idle port", latency_max_seen));
+    end
+    check_counters();
+  endtask
+
+  task automatic xoff_traffic(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      rx_hold = 1'b1;
+      for (int i = 0; i < 24; i++) send(1 + (i % 3), random_range(1, max_length(4)));
+      wait_cycles(random_range(40, 120));
+      rx_hold = 1'b0;
+      wait_cycles(random_range(10, 60));
+    end
+    wait_crossbar_idle();
+    wait_drain();
+  endtask
+
+  task automatic test_xoff();
+    logic [31:0] value;
+    reg_write(RegFlowCap, 32'(max_length(8)));
+    xbar_obey_xoff = 1'b1;
+    xoff_traffic(12);
+    reg_read(counter_addr(CntDiscardXoff), value);
+    if (value != 0) tb_error($sformatf("%0d discards of a crossbar that obeys xoff", value));
+    check_counters();
+    xbar_obey_xoff = 1'b0;
+    xoff_traffic(12);
+    if (expected_count[CntDiscardXoff] == 0) tb_error("no head was sent against xoff");
+    $display("heads discarded for xoff: %0d", expected_count[CntDiscardXoff]);
+    check_counters();
+    xbar_obey_xoff = 1'b1;
+  endtask
+
+  task automatic test_xoff_held();
+    int target = 1;
+    int filler = 2;
+    int tries = 0;
+    freeze_link(0);
+    send(target, max_length(4));
+    wait_crossbar_idle();
+    while (tries < 40) begin
+      send(filler, MAX_PKT_LEN);
+      filler = (filler + 1 < NUM_FLOWS) ? filler + 1 : 2;
+      wait_crossbar_idle();
+      wait_cycles(6);
+      tries++;
+      if (!xbar_ready) break;
+    end
+    send(target, max_length(3));
+    wait_cycles(20);
+    if (!(xbar_valid && !xbar_ready)) tb_error("the head was not held by backpressure");
+    reg_write(RegFlowCap, 32'd1);
+    wait_cycles(NUM_FLOWS + 8);
+    if (!xbar_xoff[target]) tb_error("xoff did not rise while the head was held");
+    if (!(xbar_valid && !xbar_ready)) tb_error("the head was not held until xoff rose");
+    rx_hold = 1'b0;
+    wait_drain();
+    if (expected_count[CntDiscardXoff] != 0) tb_error("the held head was predicted as discarded");
+    reg_write(RegFlowCap, BUF_FLITS);
+    check_counters();
+  endtask
+
+  task automatic check_log_entry(err_type_e kind, int flow);
+    logic [31:0] value;
+    reg_read(RegErrlogEntry, value);
+    if (value[3:0] != kind)
+      tb_error($sformatf("error log type %0d, expected %0d", value[3:0], kind));
+    else if (flow >= 0 && value[4+:FLOW_W] != flow_t'(flow))
+      tb_error($sformatf("error log flow %0d, expected %0d", value[4+:FLOW_W], flow));
+    reg_write(RegErrlogPop, $urandom);
+  endtask
+
+  task automatic test_parity();
+    tb_packet packet;
+    int flows[$];
+    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS));
+    for (int i = 0; i < 6; i++) begin
+      int length = random_range(1, max_length(6));
+      packet = new_packet(1 + i % 3, length);
+      packet.bad_parity_flit = (i == 0) ? length - 1 : random_range(0, length - 1);
+      flows.push_back(packet.flow);
+      queue_packet(packet);
+      send(3 - i % 3, random_range(1, max_length(6)));
+      wait_drain();
+    end
+    if (irq !== 1'b1) tb_error("irq not raised by a parity error");
+    foreach (flows[i]) check_log_entry(ERR_PARITY, flows[i]);
+    reg_write(RegIrqStatus, 32'(1 << IRQ_INGRESS));
+    wait_cycles(2);
+    if (irq !== 1'b0) tb_error("irq still high after IRQ_STATUS was cleared");
+    check_counters();
+  endtask
+
+  task automatic test_headless();
+    tb_packet packet;
+    logic [31:0] value;
+
+    // runs of head-less flits at an idle port
+    for (int run = 0; run < 3; run++) begin
+      packet = new_packet(0, random_range(1, 5));
+      packet.has_head = 1'b0;
+      queue_packet(packet);
+      send(1 + run % 2, random_range(1, max_length(4)));
+      wait_drain();
+    end
+    for (int run = 0; run < 3; run++) check_log_entry(ERR_HEADLESS, -1);
+    check_counters();
+
+    // the rest of a packet cut by a reset arrives head-less
+    for (int round = 0; round < 3; round++) begin
+      int cut = 1 + round % (MAX_PKT_LEN - 2);
+      send(2, MAX_PKT_LEN);
+      send(3, 2);
+      while (!(xbar_packet != null && xbar_packet.flow == 2 && xbar_index >= cut)) @(posedge clk);
+      reset_port(2);
+      wait_port_ready();
+      wait_crossbar_idle();
+      wait_drain();
+      if (expected_count[CntDiscardHeadless] == 0) tb_error("no head-less flit after the reset");
+      reg_read(RegStatus, value);
+      if (value[12:8] != 5'(headless_runs))
+        tb_error($sformatf("error log holds %0d entries, expected %0d", value[12:8], headless_runs
+                 ));
+      check_log_entry(ERR_HEADLESS, -1);
+      check_counters();
+    end
+  endtask
+
+  task automatic test_missing_tail();
+    tb_packet packet;
+    for (int i = 0; i < 4; i++) begin
+      packet = new_packet(1 + i % 2, random_range(1, max_length(6)));
+      packet.has_tail = 1'b0;
+      queue_packet(packet);
+      send((i < 2) ? 3 : packet.flow, random_range(1, max_length(4)));
+      wait_drain();
+    end
+    for (int i = 0; i < 4; i++) check_log_entry(ERR_MISSING_TAIL, 1 + i % 2);
+    check_counters();
+  endtask
+
+  task automatic test_overlength();
+    int limit = max_length(8) / 2 + 1;
+    reg_write(RegMaxPktLen, 32'(limit));
+    send(1, limit + 3);
+    send(2, limit);
+    send(1, limit - 1);
+    send(3, limit + 1);
+    send(2, 1);
+    wait_drain();
+    check_log_entry(ERR_OVERLENGTH, 1);
+    check_log_entry(ERR_OVERLENGTH, 3);
+    reg_write(RegMaxPktLen, 32'd1);
+    send(1, 3);
+    send(2, 1);
+    wait_drain();
+    check_log_entry(ERR_OVERLENGTH, 1);
+    reg_write(RegMaxPktLen, MAX_PKT_LEN);
+    send(1, MAX_PKT_LEN);
+    wait_drain();
+    check_counters();
+  endtask
+
+  task automatic test_ack();
+    logic [31:0] value;
+    reg_write(RegIrqEnable, 32'(1 << IRQ_LINK));
+    rx_ack_damage_percent = 30;
+    rx_ack_drop_percent   = 10;
+    for (int i = 0; i < 60; i++) begin
+      send(random_range(0, 3), random_range(1, max_length(16)));
+      if (i == 30) rx_nak_request = 1'b1;
+    end
+    wait_crossbar_idle();
+    wait_drain();
+    rx_ack_damage_percent = 0;
+    rx_ack_drop_percent   = 0;
+    wait_cycles(rx_ack_delay + 16);
+    if (expected_count[CntAckDamaged] == 0) tb_error("no damaged acknowledge was sent");
+    if (irq !== 1'b1) tb_error("irq not raised by a damaged acknowledge");
+    reg_read(RegErrlogEntry, value);
+    if (value[3:0] != ERR_ACK_DAMAGED && value[3:0] != ERR_NAK)
+      tb_error($sformatf("error log type %0d after a damaged acknowledge", value[3:0]));
+    check_counters();
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] value;
+    logic [15:0] unmapped[$] = '{
+        16'h000C,
+        16'h0018,
+        16'h001C,
+        16'h0038,
+        16'h004C,
+        16'h0080,
+        counter_addr(NUM_COUNTERS),
+        16'h0FFC,
+        16'h0002,
+        16'h0025,
+        16'h1003,
+        quantum_addr(NUM_FLOWS),
+        16'hFFFC
+    };
+
+    // reset values
+    reg_check(RegId, IdValue, "ID");
+    reg_check(RegCtrl, 0, "CTRL");
+    reg_check(RegStatus, 0, "STATUS");
+    reg_check(RegIrqStatus, 0, "IRQ_STATUS");
+    reg_check(RegIrqEnable, 0, "IRQ_ENABLE");
+    reg_check(RegFlowCap, FLOW_CAP_RESET, "FLOW_CAP");
+    reg_check(RegMaxPktLen, MAX_PKT_LEN, "MAX_PKT_LEN");
+    reg_check(RegStallLimit, STALL_LIMIT_RESET, "STALL_LIMIT");
+    reg_check(RegReplayTimeout, REPLAY_TIMEOUT_RESET, "REPLAY_TIMEOUT");
+    reg_check(RegScrubInterval, SCRUB_INTERVAL_RESET, "SCRUB_INTERVAL");
+    reg_check(RegNakLimit, NAK_LIMIT_RESET, "NAK_LIMIT");
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    reg_check(RegErrlogPop, 0, "ERRLOG_POP");
+    reg_check(RegErrlogCtrl, 0, "ERRLOG_CTRL");
+    for (int i = 0; i < NUM_COUNTERS; i++) reg_check(counter_addr(i), 0, "COUNTER");
+    for (int i = 0; i < 8; i++) begin
+      int flow = (i < 4) ? i : random_range(0, NUM_FLOWS - 1);
+      reg_check(quantum_addr(flow), QUANTUM_RESET, "QUANTUM");
+    end
+
+    // read and write
+    reg_write(RegCtrl, 1);
+    reg_check(RegCtrl, 1, "CTRL");
+    reg_write(RegCtrl, 0);
+    reg_write(RegIrqEnable, 8'hA5);
+    reg_check(RegIrqEnable, 8'hA5, "IRQ_ENABLE");
+    reg_write(RegIrqEnable, 0);
+    reg_write(RegFlowCap, 0);
+    reg_check(RegFlowCap, 0, "FLOW_CAP");
+    reg_write(RegFlowCap, BUF_FLITS);
+    reg_check(RegFlowCap, BUF_FLITS, "FLOW_CAP");
+    reg_write(RegMaxPktLen, 1);
+    reg_check(RegMaxPktLen, 1, "MAX_PKT_LEN");
+    reg_write(RegMaxPktLen, MAX_PKT_LEN);
+    reg_write(RegStallLimit, 16'hBEEF);
+    reg_check(RegStallLimit, 16'hBEEF, "STALL_LIMIT");
+    reg_write(RegReplayTimeout, 16'h1234);
+    reg_check(RegReplayTimeout, 16'h1234, "REPLAY_TIMEOUT");
+    reg_write(RegScrubInterval, 0);
+    reg_check(RegScrubInterval, 0, "SCRUB_INTERVAL");
+    reg_write(RegNakLimit, 8'h3C);
+    reg_check(RegNakLimit, 8'h3C, "NAK_LIMIT");
+    for (int i = 0; i < 6; i++) begin
+      int flow = (i == 0) ? NUM_FLOWS - 1 : random_range(0, NUM_FLOWS - 1);
+      int quantum = (i == 1) ? QUANTUM_MIN : (i == 2) ? QUANTUM_MAX : random_range(
+          QUANTUM_MIN, QUANTUM_MAX
+      );
+      set_quantum(flow, quantum);
+      reg_check(quantum_addr(flow), quantum, "QUANTUM");
+    end
+
+    // read-only registers ignore writes
+    reg_write(RegId, 32'hFFFF_FFFF);
+    reg_check(RegId, IdValue, "ID");
+    reg_write(RegStatus, 32'hFFFF_FFFF);
+    reg_check(RegStatus, 0, "STATUS");
+    reg_write(RegErrlogEntry, 32'hFFFF_FFFF);
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+
+    // out of range values keep the register
+    reg_write(RegFlowCap, 100);
+    reg_write(RegFlowCap, BUF_FLITS + 1, 1'b1);
+    reg_write(RegFlowCap, 32'h8000_0064, 1'b1);
+    reg_check(RegFlowCap, 100, "FLOW_CAP");
+    reg_write(RegMaxPktLen, 0, 1'b1);
+    reg_write(RegMaxPktLen, MAX_PKT_LEN + 1, 1'b1);
+    reg_write(RegMaxPktLen, 32'h0001_0001, 1'b1);
+    reg_check(RegMaxPktLen, MAX_PKT_LEN, "MAX_PKT_LEN");
+    set_quantum(7 % NUM_FLOWS, QUANTUM_MIN + 1);
+    reg_write(quantum_addr(7 % NUM_FLOWS), QUANTUM_MIN - 1, 1'b1);
+    reg_write(quantum_addr(7 % NUM_FLOWS), QUANTUM_MAX + 1, 1'b1);
+    reg_write(quantum_addr(7 % NUM_FLOWS), 32'h1000_0000 | QUANTUM_MIN, 1'b1);
+    reg_write(quantum_addr(7 % NUM_FLOWS), 0, 1'b1);
+    reg_check(quantum_addr(7 % NUM_FLOWS), QUANTUM_MIN + 1, "QUANTUM");
+    reg_write(RegFlowCap, BUF_FLITS);
+
+    // unmapped addresses
+    foreach (unmapped[i]) begin
+      reg_write(unmapped[i], $urandom, 1'b1);
+      reg_read(unmapped[i], value, 1'b1);
+      if (value !== 0) tb_error($sformatf("unmapped %04h reads %08h", unmapped[i], value));
+    end
+
+    // counters count and clear on write
+    for (int i = 0; i < 5; i++) send(1, 2);
+    wait_drain();
+    check_counters();
+    reg_write(counter_addr(CntFlitIn), $urandom);
+    reg_write(counter_addr(CntFlitSent), 0);
+    expected_count[CntFlitIn]   = 0;
+    expected_count[CntFlitSent] = 0;
+    check_counters();
+
+    // error log, status, irq and W1C
+    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS) | 32'(1 << IRQ_ERRLOG_OVERFLOW));
+    for (int i = 0; i < ERRLOG_DEPTH + 2; i++) begin
+      tb_packet packet = new_packet(0, 1);
+      packet.has_head = 1'b0;
+      queue_packet(packet);
+      send(i % NUM_FLOWS, 1);
+    end
+    wait_drain();
+    wait_cycles(2);
+    reg_read(RegStatus, value);
+    if (value[12:8] != ERRLOG_DEPTH || !value[16])
+      tb_error($sformatf(
+               "STATUS %08h after %0d errors, log of %0d", value, ERRLOG_DEPTH + 2, ERRLOG_DEPTH));
+    reg_read(RegIrqStatus, value);
+    if (value != (32'(1 << IRQ_INGRESS) | 32'(1 << IRQ_ERRLOG_OVERFLOW)))
+      tb_error($sformatf("IRQ_STATUS %08h", value));
+    if (irq !== 1'b1) tb_error("irq low with enabled status bits");
+    reg_write(RegIrqStatus, 32'(1 << IRQ_INGRESS));
+    reg_check(RegIrqStatus, 32'(1 << IRQ_ERRLOG_OVERFLOW), "IRQ_STATUS");
+    if (irq !== 1'b1) tb_error("irq low with the overflow bit set");
+    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS));
+    wait_cycles(2);
+    if (irq !== 1'b0) tb_error("irq high with no enabled status bit");
+    reg_write(RegErrlogCtrl, 1);
+    reg_read(RegStatus, value);
+    if (value[16]) tb_error("overflow flag not cleared by ERRLOG_CTRL");
+    for (int i = 0; i < ERRLOG_DEPTH; i++) check_log_entry(ERR_HEADLESS, -1);
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    reg_check(RegStatus, 0, "STATUS");
+    reg_write(RegIrqStatus, 32'hFF);
+    reg_check(RegIrqStatus, 0, "IRQ_STATUS");
+    check_counters();
+  endtask
+
+  task automatic test_reset_traffic();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 40; i++) send(random_range(0, NUM_FLOWS - 1), random_length());
+      wait_cycles(random_range(50, 400));
+      reset_port(random_range(1, 5));
+      xbar_pending.delete();
+      for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
+      wait_port_ready();
+    end
+    for (int i = 0; i < 40; i++) send(random_range(0, NUM_FLOWS - 1), random_length());
+    wait_drain();
+    check_counters();
+  endtask
+
+  task automatic test_reset_first();
+    logic [31:0] value;
+    bit slverr;
+    for (int round = 0; round < 2; round++) begin
+      send(1, 2);
+      wait_drain();
+      #(EdgeSkew) rst_n = 1'b0;
+      send(2, 3);
+      wait_cycles(3);
+      #(EdgeSkew) rst_n = 1'b1;
+      wait_cycles(3);
+      if (since_reset != ResetQuietCycles) tb_error("reset bookkeeping out of step");
+      if (round == 0) apb_access(1'b0, RegId, '0, value, slverr);
+      else apb_access(1'b1, quantum_addr(1), QUANTUM_MIN, value, slverr);
+      if (slverr || (round == 0 && value !== IdValue))
+        tb_error($sformatf("first access after reset: %08h, pslverr %0b", value, slverr));
+      if (xbar_head_transfer_cycle != cycle - 2)
+        tb_error($sformatf(
+                 "the held head was not taken in the first cycle after reset (%0d, %0d)",
+                 xbar_head_transfer_cycle,
+                 cycle
+                 ));
+      wait_drain();
+    end
+    reg_check(quantum_addr(1), QUANTUM_MIN, "QUANTUM");
+    check_counters();
+  endtask
+
+  task automatic measure_utilization(string shape, int flows, int first_flow, int packets,
+                                     int min_length, int max_length_setting);
+    longint start_cycle;
+    longint start_flits;
+    longint stop_cycle;
+    longint stop_flits;
+    real utilization;
+    rx_credit_delay  = 1;
+    rx_ack_interval  = 1;
+    xbar_gap_percent = 0;
+    for (int i = 0; i < packets; i++) begin
+      send(first_flow + (i % flows), random_range(min_length, max_length_setting));
+      if (xbar_pending.size() > 48) wait_pending(24);
+      if (i == packets / 5) begin
+        start_cycle = cycle;
+        start_flits = link_flits;
+      end
+    end
+    stop_cycle = cycle;
+    stop_flits = link_flits;
+    wait_drain();
+    utilization = real'(stop_flits - start_flits) / real'(stop_cycle - start_cycle);
+    $display("MEASURE utilization %0.4f shape %s", utilization, shape);
+  endtask
+
+  task automatic test_utilization();
+    measure_utilization("one_flow_1flit", 1, 1, 2000, 1, 1);
+    measure_utilization("all_flows_1flit", NUM_FLOWS, 0,
+                        2 * NUM_FLOWS > 2000 ? 2 * NUM_FLOWS : 2000, 1, 1);
+    measure_utilization("mixed_1_to_L", 16 < NUM_FLOWS ? 16 : NUM_FLOWS, 0, 160, 1, MAX_PKT_LEN);
+    $display("reference model utilization %0.4f", model.utilization());
+    check_counters();
+  endtask
+
+  task automatic test_fairness();
+    int flows[$];
+    int quantum_low = (19 < QUANTUM_MIN) ? QUANTUM_MIN : (19 > QUANTUM_MAX) ? QUANTUM_MAX : 19;
+    int quantum_high = (9 * quantum_low > QUANTUM_MAX) ? QUANTUM_MAX : 9 * quantum_low;
+    int total = 0;
+    int count = (NUM_FLOWS >= 21) ? 20 : NUM_FLOWS - 1;
+    int longest;
+    longint end_cycle;
+
+    // the reference paper's load, every flow kept backlogged
+    for (int i = 1; i <= count; i++) begin
+      int quantum = (i <= count / 2) ? quantum_low : quantum_high;
+      set_quantum(i, quantum);
+      flows.push_back(i);
+      total += quantum;
+    end
+    model.set_grfb_flows(flows);
+    reg_write(RegFlowCap,
+              32'((BUF_FLITS / count > MAX_PKT_LEN / 2) ? BUF_FLITS / count : MAX_PKT_LEN / 2));
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    end_cycle = cycle + 10 * total;
+    while (cycle < end_cycle) begin
+      foreach (flows[i])
+      if (xbar_flow_pending[flows[i]] < 2) send(flows[i], random_range(1, MAX_PKT_LEN));
+      @(posedge clk);
+    end
+    wait_crossbar_idle();
+    wait_drain();
+    $display("MEASURE grfb %0.1f bound %0d load section5", model.grfb_max_all(),
+             2 * total + 2 * MAX_PKT_LEN);
+
+    // the ERR counterexample, a 9 and 10 flit pair after each idle gap against 1-flit packets
+    flows.delete();
+    flows.push_back(1);
+    flows.push_back(2);
+    model.set_grfb_flows(flows);
+    set_quantum(1, quantum_low);
+    set_quantum(2, quantum_low);
+    reg_write(RegFlowCap, 32'(max_length(16)));
+    longest = max_length(10);
+    for (int round = 0; round < 150; round++) begin
+      int done = link_packets[1] + 2;
+      send(1, longest - 1);
+      send(1, longest);
+      while (link_packets[1] < done) begin
+        if (xbar_flow_pending[2] < 4) send(2, 1);
+        @(posedge clk);
+      end
+      for (int gap = random_range(2, 12); gap > 0; gap--) begin
+        if (xbar_flow_pending[2] < 4) send(2, 1);
+        @(posedge clk);
+      end
+    end
+    wait_crossbar_idle();
+    wait_drain();
+    $display("MEASURE grfb %0.1f bound %0d load err_counterexample", model.grfb_max_all(),
+             2 * 2 * quantum_low + 2 * longest);
+    reg_write(RegFlowCap, BUF_FLITS);
+    check_counters();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    verbose = $test$plusargs("VERBOSE");
+    void'($urandom(seed));
+    model = new();
+    if (verbose) model.set_verbose(1);
+
+    // every port input driven from the start, and a falling reset edge before the first clock edge
+    rst_n = 1'b1;
+    xbar_valid = 1'b0;
+    xbar_flit = '0;
+    link_credit_return = '0;
+    ack_valid = 1'b0;
+    ack = '0;
+    paddr = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+
+    errors = 0;
+    cycle = 0;
+    cycle_limit = 2_000_000;
+    since_reset = 0;
+    xbar_obey_xoff = 1'b1;
+    xbar_gap_percent = 0;
+    xbar_next_valid = 1'b0;
+    xbar_next_flit = '0;
+    for (int k = 0; k <= XOFF_LAG; k++) xoff_history[k] = '0;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      xbar_flow_pending[f] = 0;
+      link_packets[f] = 0;
+    end
+    latency_max_seen = 0;
+    receiver_defaults();
+    forget_port_state();
+    #(EdgeSkew / 3) rst_n = 1'b0;
+    started = 1'b1;
+
+    repeat (4) @(posedge clk);
+    #(EdgeSkew) rst_n = 1'b1;
+    @(posedge clk);
+    wait_port_ready();
+
+    case (test_name)
+      "smoke": begin
+        cycle_limit = 20_000;
+        test_smoke();
+      end
+      "latency": begin
+        cycle_limit = 20_000;
+        test_latency();
+      end
+      "random": begin
+        cycle_limit = 400_000;
+        test_random();
+      end
+      "credit_zero": begin
+        cycle_limit = 50_000;
+        test_credit_zero();
+      end
+      "credit_long": begin
+        cycle_limit = 50_000;
+        test_credit_long();
+      end
+      "rc_wrap": begin
+        cycle_limit = 50_000 * (1 << (RC_W - 5));
+        test_rc_wrap();
+      end
+      "quantum_backlog": begin
+        cycle_limit = 100_000;
+        test_quantum_backlog();
+      end
+      "stall_waiting": begin
+        cycle_limit = 100_000;
+        test_stall_waiting();
+      end
+      "cut_through": begin
+        cycle_limit = 20_000;
+        test_cut_through();
+      end
+      "same_list": begin
+        cycle_limit = 100_000;
+        test_same_list();
+      end
+      "single_idle": begin
+        cycle_limit = 20_000;
+        test_single_idle();
+      end
+      "xoff": begin
+        cycle_limit = 100_000;
+        test_xoff();
+      end
+      "xoff_held": begin
+        cycle_limit = 50_000;
+        test_xoff_held();
+      end
+      "parity": begin
+        cycle_limit = 20_000;
+        test_parity();
+      end
+      "headless": begin
+        cycle_limit = 50_000;
+        test_headless();
+      end
+      "missing_tail": begin
+        cycle_limit = 20_000;
+        test_missing_tail();
+      end
+      "overlength": begin
+        cycle_limit = 20_000;
+        test_overlength();
+      end
+      "ack": begin
+        cycle_limit = 50_000;
+        test_ack();
+      end
+      "registers": begin
+        cycle_limit = 50_000;
+        test_registers();
+      end
+      "reset_traffic": begin
+        cycle_limit = 100_000;
+        test_reset_traffic();
+      end
+      "reset_first": begin
+        cycle_limit = 20_000;
+        test_reset_first();
+      end
+      "utilization": begin
+        cycle_limit = 200_000;
+        test_utilization();
+      end
+      "fairness": begin
+        cycle_limit = 400_000;
+        test_fairness();
+      end
+      default: tb_error($sformatf("no test named %s", test_name));
+    endcase
+    end_test();
+  end
+
+endmodule
