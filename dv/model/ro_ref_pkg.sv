@@ -648,6 +648,7 @@ package ro_ref_pkg;
       end
 
       util_counted = utilization_cycle();
+      check_ready(s);
       if (s.apb_done) observe_apb(s);
       if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
       check_link(s);
@@ -840,6 +841,19 @@ package ro_ref_pkg;
         count_event(CNT_PKT_IN, flit.xfer_cycle);
         count_store(packet.flow, packet.flits.size(), flit.xfer_cycle);
       end
+    endfunction
+
+    // xbar_ready must be high while a stored packet is open, and while the buffer surely has
+    // room for a whole packet. Entries count as free only 5 cycles after their read.
+    function void check_ready(tm_sample_t s);
+      int used;
+      if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
+      if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2)
+        fail($sformatf("xbar_ready low while %s is open", open_packet.describe()));
+      used = int'(stored_total - reads_until(now - CREDIT_LOOP));
+      foreach (pending_nospace[k]) used += pending_nospace[k].flits.size();
+      if (BUF_FLITS - used >= MAX_PKT_LEN + 1)
+        fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
     endfunction
 
     // A head that follows a missing tail needs room for a whole packet. Entries are taken
@@ -1064,6 +1078,10 @@ package ro_ref_pkg;
         int latency = int'(now - packet.head_cycle);
         latency_samples++;
         if (latency > latency_worst) latency_worst = latency;
+        if (latency != IDLE_LATENCY)
+          fail($sformatf(
+               "head of %s at an idle port on the link after %0d cycles", packet.describe(), latency
+               ));
         note(2, $sformatf("idle-port latency %0d", latency));
       end
       return packet;
