@@ -814,6 +814,55 @@ module tb_sched;
     $display("MEASURE flood packets %0d cycles %0d", pops, last_pop_cycle - first_pop_cycle + 1);
   endtask
 
+  // damaged EC and C words are reported and the flow restarts with FlowInit
+  task automatic test_parity();
+    int ec_flow;
+    int credit_flow;
+    int reports;
+    ec_flow = 1;
+    credit_flow = 2;
+    add_heads(ec_flow, 1, 1, 0);
+    add_heads(credit_flow, 1, 1, 0);
+    drain(200);
+
+    u_flowtab.u_ec_ram.flip_bit(ec_flow, 0);
+    u_flowtab.u_ec_sweep_ram.flip_bit(ec_flow, 0);
+    model_seen[ec_flow] = 1'b0;
+    reports = 0;
+    for (int index = 0; index < NUM_FLOWS + 4; index++) begin
+      run_cycles(1);
+      if (sched_guard_err_valid && sched_guard_err.flow == flow_t'(ec_flow)) begin
+        reports++;
+        if (sched_guard_err.err_type != ERR_FLOWTAB_PARITY || !sched_events.flowtab_parity) begin
+          fail("EC parity error reported wrongly");
+        end
+      end
+    end
+    if (reports != 1) begin
+      fail($sformatf("EC parity error reported %0d times", reports));
+    end
+    add_heads(ec_flow, 2, 2, 0);
+    drain(200);
+
+    u_flowtab.u_credit_ram.flip_bit(credit_flow, 0);
+    model_credit[credit_flow] = model_phi[credit_flow];
+    reports = 0;
+    add_heads(credit_flow, 1, 3, 0);
+    for (int index = 0; index < 20; index++) begin
+      run_cycles(1);
+      if (sched_guard_err_valid && sched_guard_err.flow == flow_t'(credit_flow)) begin
+        reports++;
+        if (sched_guard_err.err_type != ERR_FLOWTAB_PARITY || !sched_events.flowtab_parity) begin
+          fail("credit parity error reported wrongly");
+        end
+      end
+    end
+    if (reports != 1) begin
+      fail($sformatf("credit parity error reported %0d times", reports));
+    end
+    drain(200);
+  endtask
+
   task automatic run_test(string name);
     int errors_before;
     errors_before = errors;
@@ -826,6 +875,7 @@ module tb_sched;
       "wrap": test_wrap();
       "quantum_rewrite": test_quantum_rewrite();
       "flood": test_flood();
+      "parity": test_parity();
       "random": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 70, 85);
       "random_single": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 100, 100, 100);
       default: fail($sformatf("unknown test %s", name));
@@ -860,6 +910,7 @@ module tb_sched;
           "wrap",
           "quantum_rewrite",
           "flood",
+          "parity",
           "random",
           "random_single"
       };
