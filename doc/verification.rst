@@ -40,6 +40,11 @@ the next link heads contradict.
    * - Credits and window
      - no flit without a credit or with ``REPLAY_DEPTH`` flits unacknowledged, and returns
        that never exceed ``LINK_CREDITS``
+   * - ``xbar_ready``
+     - high while a stored packet has been open for 2 cycles, and while at least
+       ``MAX_PKT_LEN`` + 1 entries are free counting only entries read 5 or more cycles earlier
+   * - Latency
+     - exactly 6 cycles for a head at an idle port
    * - ``xbar_xoff``
      - high whenever the flow surely holds its cap, low whenever it surely does not, outside
        the ``NUM_FLOWS`` + 4 cycles after a ``FLOW_CAP`` write
@@ -58,9 +63,10 @@ accepts both values.
 
 The model does not predict ECC errors, flowtab parity errors or the error log, so it does not
 compare ``ecc_corrected``, ``ecc_uncorrectable``, ``flowtab_parity``, ERRLOG_ENTRY, the log
-fields of STATUS or the IRQ_STATUS bits that follow them. It does not check ``xbar_ready``
-outside reset, and it takes an entry as freed when its flit is read. A head that follows a
-missing tail within two entries of the space limit is accepted with a warning.
+fields of STATUS or the IRQ_STATUS bits that follow them. It takes an entry as freed when its
+flit is read. A head that follows a missing tail within two entries of the space limit is
+accepted with a warning. A head that arrives while the rest of a cut or discarded packet is
+being dropped may or may not count as a missing tail, and the model accepts both counts.
 
 Measurements
 ------------

@@ -904,6 +904,7 @@ package ro_ref_pkg;
       int oldest;
       if (link_cycle >= now) return link_total;
       if (link_history.exists(link_cycle)) return link_history[link_cycle];
+      if (link_history.num() == 0) return link_total;
       void'(link_history.first(oldest));
       return link_history[oldest];
     endfunction
