@@ -3,3 +3,6 @@ dv/checkers/ro_fbuf_checker.sv
 dv/checkers/ro_egress_checker.sv
 dv/checkers/ro_guard_checker.sv
 dv/checkers/ro_csr_checker.sv
+dv/checkers/ro_flowtab_checker.sv
+dv/checkers/ro_alist_checker.sv
+dv/checkers/ro_ebrr_checker.sv
