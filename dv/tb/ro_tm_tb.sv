@@ -15,6 +15,10 @@ module ro_tm_tb;
   // the port uses an acknowledge up to 5 cycles after it arrives, the rest of the loop is the receiver's
   localparam int AckDelayDefault = AckLoopCycles - 5;
   localparam int NoPacket = -1;
+  localparam int GrfbFlows = 32;
+  // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
+  localparam int CountLag = 3;
+  localparam int HistoryDepth = (XOFF_LAG > CountLag) ? XOFF_LAG : CountLag;
 
   // ports
   logic clk;
@@ -86,10 +90,11 @@ module ro_tm_tb;
   int xbar_index;
   int xbar_serial;
   bit xbar_obey_xoff;
+  bit xbar_pick_emptiest;
   int xbar_gap_percent;
   bit xbar_next_valid;
   xbar_flit_t xbar_next_flit;
-  logic [NUM_FLOWS-1:0] xoff_history[XOFF_LAG+1];
+  logic [NUM_FLOWS-1:0] xoff_history[HistoryDepth+1];
   int xbar_flow_pending[NUM_FLOWS];
   longint xbar_transfers;
   longint xbar_last_transfer;
@@ -148,6 +153,33 @@ module ro_tm_tb;
   longint rx_next_ack_index;
   bit rx_ack_good;
   longint rx_ack_index;
+
+  // per-flow flit counts behind xoff, cumulative, at the current cycle and delayed
+  bit xoff_check;
+  int flow_cap_setting;
+  longint flow_cap_changed;
+  longint stored_now[NUM_FLOWS];
+  longint stored_late[NUM_FLOWS];
+  longint stored_later[NUM_FLOWS];
+  longint sent_now[NUM_FLOWS];
+  longint sent_late[NUM_FLOWS];
+  longint stored_event_cycle[$];
+  int stored_event_flow[$];
+  int stored_event_length[$];
+  int stored_event_stage[$];
+  longint sent_event_cycle[$];
+  int sent_event_flow[$];
+  int sent_event_length[$];
+
+  // fairness by the reference paper's Definition 2, with rho/C = phi/F
+  int grfb_count;
+  int grfb_flow[GrfbFlows];
+  int grfb_slot[NUM_FLOWS];
+  real grfb_weight[GrfbFlows];
+  real grfb_service[GrfbFlows];
+  real grfb_low[GrfbFlows][GrfbFlows];
+  real grfb_worst;
+  int flow_backlog[NUM_FLOWS];
 
   // register interface
   int apb_access_cycles;
@@ -209,6 +241,22 @@ module ro_tm_tb;
       count_known[i] = 1'b1;
     end
     max_pkt_len_setting = MAX_PKT_LEN;
+    flow_cap_setting = FLOW_CAP_RESET;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      flow_backlog[f] = 0;
+      stored_now[f] = 0;
+      stored_late[f] = 0;
+      stored_later[f] = 0;
+      sent_now[f] = 0;
+      sent_late[f] = 0;
+    end
+    stored_event_cycle.delete();
+    stored_event_flow.delete();
+    stored_event_length.delete();
+    stored_event_stage.delete();
+    sent_event_cycle.delete();
+    sent_event_flow.delete();
+    sent_event_length.delete();
     rx_credit_due.delete();
     rx_ack_due_cycle.delete();
     rx_ack_due_index.delete();
@@ -373,13 +421,19 @@ module ro_tm_tb;
       end
     end
     link_index++;
+    grfb_flit(flow);
 
     if (link_flit.tail) begin
+      if (flow_backlog[flow] > 0) flow_backlog[flow]--;
       link_open = 1'b0;
       order_flow.push_back(flow);
       order_length.push_back(link_index);
       order_cycle.push_back(cycle);
       link_packets[flow]++;
+      sent_now[flow] += link_index;
+      sent_event_cycle.push_back(cycle);
+      sent_event_flow.push_back(flow);
+      sent_event_length.push_back(link_index);
       if (verbose) $display("%0d link packet flow %0d length %0d", cycle, flow, link_index);
     end
   endfunction
@@ -472,22 +526,32 @@ module ro_tm_tb;
     return flit;
   endfunction
 
+  // the first packet that may go, or the one of the flow holding the fewest flits
   function automatic tb_packet pick_packet();
     bit seen[int];
+    int chosen = NoPacket;
+    longint fewest = 0;
+    tb_packet packet;
     for (int i = 0; i < xbar_pending.size() && i < PickWindow; i++) begin
-      tb_packet packet = xbar_pending[i];
+      packet = xbar_pending[i];
       if (!packet.has_head) begin
-        if (i != 0) break;
-      end else begin
-        if (seen.exists(packet.flow)) continue;
-        seen[packet.flow] = 1'b1;
-        if (xbar_obey_xoff && xoff_history[XOFF_LAG-1][packet.flow]) continue;
+        if (i == 0) chosen = 0;
+        break;
       end
-      xbar_pending.delete(i);
-      if (packet.has_head) xbar_flow_pending[packet.flow]--;
-      return packet;
+      if (seen.exists(packet.flow)) continue;
+      seen[packet.flow] = 1'b1;
+      if (xbar_obey_xoff && xoff_history[XOFF_LAG-1][packet.flow]) continue;
+      if (chosen == NoPacket || stored_now[packet.flow] - sent_now[packet.flow] < fewest) begin
+        chosen = i;
+        fewest = stored_now[packet.flow] - sent_now[packet.flow];
+      end
+      if (!xbar_pick_emptiest) break;
     end
-    return null;
+    if (chosen == NoPacket) return null;
+    packet = xbar_pending[chosen];
+    xbar_pending.delete(chosen);
+    if (packet.has_head) xbar_flow_pending[packet.flow]--;
+    return packet;
   endfunction
 
   // what the port must store of a transferred flit
@@ -496,14 +560,20 @@ module ro_tm_tb;
     if (flit.head) begin
       xbar_head_transfer_cycle = cycle;
       headless_run = 1'b0;
-      if (intake_open) begin
+      if (intake_open && intake_drop) begin
+        // a head ending a discarded or cut packet may or may not count as a missing tail
+        count_known[CntMissingTail] = 1'b0;
+      end else if (intake_open) begin
         expected_count[CntMissingTail]++;
         count_known[CntFlitIn] = 1'b0;
-        count_known[CntPktIn]  = 1'b0;
-        if (!intake_drop && intake_expect != null) begin
+        count_known[CntPktIn] = 1'b0;
+        // the added stomp flit may be counted on both sides or on neither
+        xoff_check = 1'b0;
+        if (intake_expect != null) begin
           intake_expect.data.push_back('0);
           intake_expect.stomp.push_back(1'b1);
           intake_expect.complete = 1'b1;
+          note_stored(intake_expect.flow, intake_expect.data.size());
         end
       end
       intake_open   = 1'b1;
@@ -511,6 +581,7 @@ module ro_tm_tb;
       intake_expect = null;
       if (packet.predicted_discard) begin
         intake_drop = 1'b1;
+        intake_open = !flit.tail;
         expected_count[CntDiscardXoff]++;
       end else begin
         intake_drop = 1'b0;
@@ -520,6 +591,7 @@ module ro_tm_tb;
         intake_expect.head_cycle = cycle;
         expect_queue[intake_expect.flow].push_back(intake_expect);
         expect_outstanding++;
+        grfb_backlog_start(intake_expect.flow);
         store_flit(flit, bad_parity);
       end
     end else if (!intake_open) begin
@@ -540,6 +612,7 @@ module ro_tm_tb;
     intake_expect.stomp.push_back(1'b0);
     expected_count[CntFlitIn]++;
     if (bad_parity) begin
+      xoff_check = 1'b0;
       expected_count[CntParityError]++;
       if (intake_expect.loose_from < 0) intake_expect.loose_from = intake_expect.data.size() - 1;
     end
@@ -547,12 +620,74 @@ module ro_tm_tb;
       expected_count[CntPktIn]++;
       intake_expect.complete = 1'b1;
       intake_open = 1'b0;
+      note_stored(intake_expect.flow, intake_expect.data.size());
     end else if (intake_length >= max_pkt_len_setting) begin
       expected_count[CntOverlength]++;
       expected_count[CntPktIn]++;
       intake_expect.stomp[intake_expect.stomp.size()-1] = 1'b1;
       intake_expect.complete = 1'b1;
       intake_drop = 1'b1;
+      note_stored(intake_expect.flow, intake_expect.data.size());
+    end
+  endfunction
+
+  function automatic void note_stored(int flow, int length);
+    stored_now[flow] += length;
+    stored_event_cycle.push_back(cycle);
+    stored_event_flow.push_back(flow);
+    stored_event_length.push_back(length);
+    stored_event_stage.push_back(0);
+  endfunction
+
+  // xoff in cycle k = cycle - CountLag against the count bounds of that cycle
+  function automatic void check_xoff_counts();
+    longint low;
+    longint high;
+    for (int i = 0; i < stored_event_cycle.size(); i++) begin
+      int flow = stored_event_flow[i];
+      if (stored_event_stage[i] == 0 && stored_event_cycle[i] <= cycle - CountLag) begin
+        stored_late[flow] += stored_event_length[i];
+        stored_event_stage[i] = 1;
+      end
+      if (stored_event_stage[i] == 1 && stored_event_cycle[i] <= cycle - 2 * CountLag) begin
+        stored_later[flow] += stored_event_length[i];
+        stored_event_stage[i] = 2;
+      end
+    end
+    while (stored_event_stage.size() > 0 && stored_event_stage[0] == 2) begin
+      void'(stored_event_cycle.pop_front());
+      void'(stored_event_flow.pop_front());
+      void'(stored_event_length.pop_front());
+      void'(stored_event_stage.pop_front());
+    end
+    while (sent_event_cycle.size() > 0 && sent_event_cycle[0] <= cycle - CountLag) begin
+      sent_late[sent_event_flow[0]] += sent_event_length[0];
+      void'(sent_event_cycle.pop_front());
+      void'(sent_event_flow.pop_front());
+      void'(sent_event_length.pop_front());
+    end
+    if (!xoff_check || since_reset < 4 * CountLag ||
+        cycle - flow_cap_changed < NUM_FLOWS + 4 + 2 * CountLag)
+      return;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      high = stored_late[f] - sent_late[f];
+      low  = stored_later[f] - sent_now[f];
+      if (xoff_history[CountLag][f] && high < flow_cap_setting)
+        tb_error($sformatf(
+                 "xoff[%0d] high in cycle %0d with at most %0d flits held, cap %0d",
+                 f,
+                 cycle - CountLag,
+                 high,
+                 flow_cap_setting
+                 ));
+      if (!xoff_history[CountLag][f] && low >= flow_cap_setting)
+        tb_error($sformatf(
+                 "xoff[%0d] low in cycle %0d with at least %0d flits held, cap %0d",
+                 f,
+                 cycle - CountLag,
+                 low,
+                 flow_cap_setting
+                 ));
     end
   endfunction
 
@@ -570,6 +705,16 @@ module ro_tm_tb;
                  "crossbar presented a head of flow %0d against its xoff", xbar_packet.flow));
     end
 
+    if (verbose && (xbar_valid || xbar_transfers == 0))
+      $display(
+          "%0d xbar valid %0b ready %0b head %0b tail %0b flow %0d",
+          cycle,
+          xbar_valid,
+          xbar_ready,
+          xbar_flit.head,
+          xbar_flit.tail,
+          xbar_flit.flow
+      );
     if (transfer) begin
       xbar_transfers++;
       xbar_last_transfer = cycle;
@@ -635,7 +780,7 @@ module ro_tm_tb;
       cycle++;
       model.sample(cycle, take_sample());
 
-      for (int k = XOFF_LAG; k > 0; k--) xoff_history[k] = xoff_history[k-1];
+      for (int k = HistoryDepth; k > 0; k--) xoff_history[k] = xoff_history[k-1];
       xoff_history[0] = rst_n ? xbar_xoff : '0;
       if (!rst_n) begin
         since_reset = 0;
@@ -650,6 +795,7 @@ module ro_tm_tb;
       account_receiver_inputs();
       crossbar_step();
       receiver_step();
+      check_xoff_counts();
 
       if (cycle > cycle_limit) begin
         tb_error($sformatf("cycle budget of %0d exceeded", cycle_limit));
@@ -712,6 +858,15 @@ module ro_tm_tb;
     end
     rdata  = prdata;
     slverr = pslverr;
+    if (verbose)
+      $display(
+          "%0d apb %s %04h %08h%s",
+          cycle,
+          write ? "write" : "read",
+          address,
+          write ? wdata : rdata,
+          slverr ? " pslverr" : ""
+      );
     @(posedge clk);
     #(EdgeSkew);
     psel = 1'b0;
@@ -727,6 +882,10 @@ module ro_tm_tb;
                "write %08h to %04h: pslverr %0b, expected %0b", value, address, slverr, expect_error
                ));
     if (address == RegMaxPktLen && !slverr) max_pkt_len_setting = int'(value);
+    if (address == RegFlowCap && !slverr) begin
+      flow_cap_setting = int'(value);
+      flow_cap_changed = cycle;
+    end
   endtask
 
   task automatic reg_read(logic [15:0] address, output logic [31:0] value,
@@ -797,6 +956,46 @@ module ro_tm_tb;
     end
   endtask
 
+  function automatic void grfb_set_flows(int flows[$], int quanta[$]);
+    int total = 0;
+    foreach (quanta[k]) total += quanta[k];
+    for (int f = 0; f < NUM_FLOWS; f++) grfb_slot[f] = NoPacket;
+    grfb_count = flows.size();
+    grfb_worst = 0.0;
+    foreach (flows[k]) begin
+      grfb_flow[k] = flows[k];
+      grfb_slot[flows[k]] = k;
+      grfb_weight[k] = real'(total) / real'(quanta[k]);
+      grfb_service[k] = 0.0;
+    end
+    for (int a = 0; a < grfb_count; a++) for (int b = 0; b < grfb_count; b++) grfb_low[a][b] = 0.0;
+  endfunction
+
+  function automatic void grfb_backlog_start(int flow);
+    int j = grfb_slot[flow];
+    flow_backlog[flow]++;
+    if (j == NoPacket || flow_backlog[flow] != 1) return;
+    for (int i = 0; i < grfb_count; i++) grfb_low[i][j] = grfb_service[i] - grfb_service[j];
+  endfunction
+
+  // a flit of i raises W_i - W_j, a flit of j lowers it, over intervals where j stays backlogged
+  function automatic void grfb_flit(int flow);
+    int  k = grfb_slot[flow];
+    real difference;
+    if (k == NoPacket) return;
+    grfb_service[k] += grfb_weight[k];
+    for (int other = 0; other < grfb_count; other++) begin
+      if (other == k) continue;
+      if (flow_backlog[grfb_flow[other]] > 0) begin
+        difference = grfb_service[k] - grfb_service[other];
+        if (difference - grfb_low[k][other] > grfb_worst)
+          grfb_worst = difference - grfb_low[k][other];
+      end
+      difference = grfb_service[other] - grfb_service[k];
+      if (difference < grfb_low[other][k]) grfb_low[other][k] = difference;
+    end
+  endfunction
+
   // packets between two link packets of one flow, counted by flow
   function automatic int order_find(int flow, int nth);
     int seen = 0;
@@ -823,6 +1022,10 @@ module ro_tm_tb;
       if (run > longest) longest = run;
     end
     return longest;
+  endfunction
+
+  function automatic int clamp_quantum(int quantum);
+    return (quantum < QUANTUM_MIN) ? QUANTUM_MIN : (quantum > QUANTUM_MAX) ? QUANTUM_MAX : quantum;
   endfunction
 
   function automatic int max_length(int limit);
@@ -865,7 +1068,8 @@ module ro_tm_tb;
                   ) ? QUANTUM_MIN - 1 : QUANTUM_MAX + 1 + $urandom_range(3, 0) * 32'h1000_0000,
                   1'b1);
       end else begin
-        set_quantum(flow, random_range(QUANTUM_MIN, chance(50) ? 4 * QUANTUM_MIN : QUANTUM_MAX));
+        set_quantum(flow, random_range(
+                    QUANTUM_MIN, chance(50) ? clamp_quantum(4 * QUANTUM_MIN) : QUANTUM_MAX));
       end
     end
   endtask
@@ -882,7 +1086,8 @@ module ro_tm_tb;
     rx_ack_damage_percent = random_range(0, 5);
     if (chance(50)) reg_write(RegFlowCap, 32'(random_range(MAX_PKT_LEN, BUF_FLITS)));
     for (int i = 0; i < flows; i++)
-      if (chance(60)) set_quantum(first + i, random_range(QUANTUM_MIN, 8 * QUANTUM_MIN));
+      if (chance(60))
+        set_quantum(first + i, random_range(QUANTUM_MIN, clamp_quantum(8 * QUANTUM_MIN)));
     writer_stop = 1'b0;
     fork
       begin
@@ -1209,7 +1414,7 @@ module ro_tm_tb;
 
   task automatic xoff_traffic(int rounds);
     for (int r = 0; r < rounds; r++) begin
-      rx_hold = 1'b1;
+      freeze_link(0);
       for (int i = 0; i < 24; i++) send(1 + (i % 3), random_range(1, max_length(4)));
       wait_cycles(random_range(40, 120));
       rx_hold = 1'b0;
@@ -1333,7 +1538,7 @@ module ro_tm_tb;
   task automatic test_missing_tail();
     tb_packet packet;
     for (int i = 0; i < 4; i++) begin
-      packet = new_packet(1 + i % 2, random_range(1, max_length(6)));
+      packet = new_packet(1 + i % 2, random_range(1, max_length(6) - 1));
       packet.has_tail = 1'b0;
       queue_packet(packet);
       send((i < 2) ? 3 : packet.flow, random_range(1, max_length(4)));
@@ -1435,8 +1640,12 @@ module ro_tm_tb;
     reg_write(RegIrqEnable, 0);
     reg_write(RegFlowCap, 0);
     reg_check(RegFlowCap, 0, "FLOW_CAP");
+    wait_cycles(NUM_FLOWS + 4);
+    if (xbar_xoff !== '1) tb_error("a cap of 0 did not raise every xoff");
     reg_write(RegFlowCap, BUF_FLITS);
     reg_check(RegFlowCap, BUF_FLITS, "FLOW_CAP");
+    wait_cycles(NUM_FLOWS + 4);
+    if (xbar_xoff !== '0) tb_error("xoff still high after the cap was raised");
     reg_write(RegMaxPktLen, 1);
     reg_check(RegMaxPktLen, 1, "MAX_PKT_LEN");
     reg_write(RegMaxPktLen, MAX_PKT_LEN);
@@ -1466,10 +1675,10 @@ module ro_tm_tb;
     reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
 
     // out of range values keep the register
-    reg_write(RegFlowCap, 100);
+    reg_write(RegFlowCap, BUF_FLITS / 2);
     reg_write(RegFlowCap, BUF_FLITS + 1, 1'b1);
-    reg_write(RegFlowCap, 32'h8000_0064, 1'b1);
-    reg_check(RegFlowCap, 100, "FLOW_CAP");
+    reg_write(RegFlowCap, 32'h8000_0000 | (BUF_FLITS / 2), 1'b1);
+    reg_check(RegFlowCap, BUF_FLITS / 2, "FLOW_CAP");
     reg_write(RegMaxPktLen, 0, 1'b1);
     reg_write(RegMaxPktLen, MAX_PKT_LEN + 1, 1'b1);
     reg_write(RegMaxPktLen, 32'h0001_0001, 1'b1);
@@ -1576,82 +1785,111 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // the link is held until the buffer is full, then measured while the crossbar keeps it full
   task automatic measure_utilization(string shape, int flows, int first_flow, int packets,
                                      int min_length, int max_length_setting);
-    longint start_cycle;
+    longint start_cycle = -1;
     longint start_flits;
-    longint stop_cycle;
-    longint stop_flits;
     real utilization;
-    rx_credit_delay  = 1;
-    rx_ack_interval  = 1;
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
     xbar_gap_percent = 0;
+    rx_hold = 1'b1;
     for (int i = 0; i < packets; i++) begin
       send(first_flow + (i % flows), random_range(min_length, max_length_setting));
-      if (xbar_pending.size() > 48) wait_pending(24);
-      if (i == packets / 5) begin
-        start_cycle = cycle;
-        start_flits = link_flits;
+      while (xbar_pending.size() > 48) begin
+        @(posedge clk);
+        if (rx_hold && xbar_valid && !xbar_ready) begin
+          // credits come back from the release on, so the window opens a little later
+          rx_hold = 1'b0;
+          wait_cycles(16);
+          start_cycle = cycle;
+          start_flits = link_flits;
+        end
       end
     end
-    stop_cycle = cycle;
-    stop_flits = link_flits;
+    if (start_cycle < 0) tb_error($sformatf("%s: the buffer never filled", shape));
+    else begin
+      utilization = real'(link_flits - start_flits) / real'(cycle - start_cycle);
+      $display("MEASURE utilization %0.4f shape %s", utilization, shape);
+    end
+    rx_hold = 1'b0;
     wait_drain();
-    utilization = real'(stop_flits - start_flits) / real'(stop_cycle - start_cycle);
-    $display("MEASURE utilization %0.4f shape %s", utilization, shape);
   endtask
 
   task automatic test_utilization();
     measure_utilization("one_flow_1flit", 1, 1, 2000, 1, 1);
     measure_utilization("all_flows_1flit", NUM_FLOWS, 0,
                         2 * NUM_FLOWS > 2000 ? 2 * NUM_FLOWS : 2000, 1, 1);
-    measure_utilization("mixed_1_to_L", 16 < NUM_FLOWS ? 16 : NUM_FLOWS, 0, 160, 1, MAX_PKT_LEN);
+    measure_utilization("mixed_1_to_L", 16 < NUM_FLOWS ? 16 : NUM_FLOWS, 0, 400, 1, MAX_PKT_LEN);
     $display("reference model utilization %0.4f", model.utilization());
     check_counters();
   endtask
 
+  function automatic int quantum_low();
+    return clamp_quantum(19);
+  endfunction
+
+  // the reference paper's load, every flow kept backlogged
   task automatic test_fairness();
     int flows[$];
-    int quantum_low = (19 < QUANTUM_MIN) ? QUANTUM_MIN : (19 > QUANTUM_MAX) ? QUANTUM_MAX : 19;
-    int quantum_high = (9 * quantum_low > QUANTUM_MAX) ? QUANTUM_MAX : 9 * quantum_low;
-    int total = 0;
+    int quanta[$];
+    int quantum_high = clamp_quantum(9 * quantum_low());
     int count = (NUM_FLOWS >= 21) ? 20 : NUM_FLOWS - 1;
-    int longest;
+    int total = 0;
     longint end_cycle;
-
-    // the reference paper's load, every flow kept backlogged
     for (int i = 1; i <= count; i++) begin
-      int quantum = (i <= count / 2) ? quantum_low : quantum_high;
+      int quantum = (i <= count / 2) ? quantum_low() : quantum_high;
       set_quantum(i, quantum);
       flows.push_back(i);
+      quanta.push_back(quantum);
       total += quantum;
     end
     model.set_grfb_flows(flows);
-    reg_write(RegFlowCap,
-              32'((BUF_FLITS / count > MAX_PKT_LEN / 2) ? BUF_FLITS / count : MAX_PKT_LEN / 2));
+    grfb_set_flows(flows, quanta);
     rx_credit_delay = 1;
     rx_ack_interval = 1;
-    end_cycle = cycle + 10 * total;
+    xbar_pick_emptiest = 1'b1;
+
+    // the crossbar and the link run at one rate, so the backlog is built with the link held
+    rx_hold = 1'b1;
+    end_cycle = cycle + 50 * total;
     while (cycle < end_cycle) begin
       foreach (flows[i])
       if (xbar_flow_pending[flows[i]] < 2) send(flows[i], random_range(1, MAX_PKT_LEN));
       @(posedge clk);
+      if (rx_hold && xbar_valid && !xbar_ready) begin
+        end_cycle = cycle + 50 * total;
+        rx_hold   = 1'b0;
+      end
     end
-    wait_crossbar_idle();
+    xbar_pending.delete();
+    foreach (flows[i]) xbar_flow_pending[flows[i]] = 0;
     wait_drain();
-    $display("MEASURE grfb %0.1f bound %0d load section5", model.grfb_max_all(),
-             2 * total + 2 * MAX_PKT_LEN);
+    $display("MEASURE grfb %0.1f bound %0d load section5", grfb_worst, 2 * total + 2 * MAX_PKT_LEN);
+    $display("reference model grfb %0.1f", model.grfb_max_all());
+    check_counters();
+  endtask
 
-    // the ERR counterexample, a 9 and 10 flit pair after each idle gap against 1-flit packets
-    flows.delete();
-    flows.push_back(1);
-    flows.push_back(2);
+  // the ERR counterexample, a 9 and 10 flit pair after each idle gap against 1-flit packets
+  task automatic test_fairness_err();
+    int flows[$] = '{1, 2};
+    int quanta[$] = '{quantum_low(), quantum_low()};
+    int longest = max_length(10);
     model.set_grfb_flows(flows);
-    set_quantum(1, quantum_low);
-    set_quantum(2, quantum_low);
+    grfb_set_flows(flows, quanta);
+    set_quantum(1, quantum_low());
+    set_quantum(2, quantum_low());
     reg_write(RegFlowCap, 32'(max_length(16)));
-    longest = max_length(10);
-    for (int round = 0; round < 150; round++) begin
+    rx_hold = 1'b1;
+    while (stored_now[2] - sent_now[2] < max_length(
+        16
+    )) begin
+      if (xbar_flow_pending[2] < 4) send(2, 1);
+      @(posedge clk);
+    end
+    rx_hold = 1'b0;
+    for (int round = 0; round < 200; round++) begin
       int done = link_packets[1] + 2;
       send(1, longest - 1);
       send(1, longest);
@@ -1664,10 +1902,10 @@ module ro_tm_tb;
         @(posedge clk);
       end
     end
-    wait_crossbar_idle();
     wait_drain();
-    $display("MEASURE grfb %0.1f bound %0d load err_counterexample", model.grfb_max_all(),
-             2 * 2 * quantum_low + 2 * longest);
+    $display("MEASURE grfb %0.1f bound %0d load err_counterexample", grfb_worst,
+             2 * 2 * quantum_low() + 2 * longest);
+    $display("reference model grfb %0.1f", model.grfb_max_all());
     reg_write(RegFlowCap, BUF_FLITS);
     check_counters();
   endtask
@@ -1700,15 +1938,20 @@ module ro_tm_tb;
     cycle_limit = 2_000_000;
     since_reset = 0;
     xbar_obey_xoff = 1'b1;
+    xbar_pick_emptiest = 1'b0;
     xbar_gap_percent = 0;
     xbar_next_valid = 1'b0;
     xbar_next_flit = '0;
-    for (int k = 0; k <= XOFF_LAG; k++) xoff_history[k] = '0;
+    for (int k = 0; k <= HistoryDepth; k++) xoff_history[k] = '0;
     for (int f = 0; f < NUM_FLOWS; f++) begin
       xbar_flow_pending[f] = 0;
       link_packets[f] = 0;
     end
     latency_max_seen = 0;
+    grfb_count = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) grfb_slot[f] = NoPacket;
+    xoff_check = 1'b1;
+    flow_cap_changed = -100_000;
     receiver_defaults();
     forget_port_state();
     #(EdgeSkew / 3) rst_n = 1'b0;
@@ -1811,6 +2054,10 @@ module ro_tm_tb;
       "fairness": begin
         cycle_limit = 400_000;
         test_fairness();
+      end
+      "fairness_err": begin
+        cycle_limit = 100_000;
+        test_fairness_err();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
