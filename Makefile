@@ -28,7 +28,7 @@ lint-verilator:
 lint-slang:
 	@for size in $(SIZES); do \
 	  echo "lint: slang, $$size size"; \
-	  slang --top ro_tm -f $(RTL_F) -Weverything --quiet \
+	  slang --top ro_tm -f $(RTL_F) -Werror --quiet \
 	    $$( [ $$size = proof ] && echo -DRO_PROOF_SIZE ) || exit 1; \
 	done
 

@@ -1,5 +1,6 @@
 rtl/ro_pkg.sv
 rtl/common/ro_reset_sync.sv
+rtl/common/ro_secded_pkg.sv
 rtl/common/ro_secded_enc.sv
 rtl/common/ro_secded_dec.sv
 rtl/common/ro_crc32.sv

@@ -1,5 +1,6 @@
 module ro_secded_dec
   import ro_pkg::*;
+  import ro_secded_pkg::*;
 (
     input  logic [WORD_W-1:0] data,
     input  logic [ ECC_W-1:0] check,
@@ -7,26 +8,6 @@ module ro_secded_dec
     output logic              corrected,
     output logic              uncorrectable
 );
-
-  typedef logic [WORD_W-1:0][ECC_W-1:0] code_columns_t;
-
-  // same column order as ro_secded_enc
-  function automatic code_columns_t code_columns();
-    code_columns_t columns;
-    int filled;
-    filled = 0;
-    for (int weight = 3; weight <= 5; weight += 2) begin
-      for (int value = 0; value < (1 << ECC_W); value++) begin
-        if ($countones(value) == weight && filled < WORD_W) begin
-          columns[filled] = value[ECC_W-1:0];
-          filled++;
-        end
-      end
-    end
-    return columns;
-  endfunction
-
-  localparam code_columns_t CODE_COLUMNS = code_columns();
 
   logic [ECC_W-1:0] expected_check;
   logic [ECC_W-1:0] syndrome;

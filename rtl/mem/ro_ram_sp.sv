@@ -24,7 +24,8 @@ module ro_ram_sp #(
 
 `ifndef SYNTHESIS
   // fault injection for the testbench
-  function automatic void flip_bit(input int unsigned index, input int unsigned bit_index);
+  function automatic void flip_bit(input logic [$clog2(DEPTH)-1:0] index,
+                                   input logic [$clog2(WIDTH)-1:0] bit_index);
     mem[index][bit_index] = ~mem[index][bit_index];
   endfunction
 `endif

@@ -1,5 +1,6 @@
 rtl/ro_pkg.sv
 rtl/mem/ro_ram_sp.sv
+rtl/common/ro_secded_pkg.sv
 rtl/common/ro_secded_enc.sv
 rtl/common/ro_secded_dec.sv
 rtl/ro_fbuf_array.sv
