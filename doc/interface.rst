@@ -160,7 +160,8 @@ and the parity bit is 0).
 ``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
 when a packet is open, or when at least ``MAX_PKT_LEN`` entries are free once every transferred
 flit is stored. A head is therefore accepted only with room for the longest packet, and the flits
-of an open packet always find space.
+of an open packet always find space. The one exception is a missing tail: ``xbar_ready`` is low in
+the cycle after the new head is transferred while the added stomp flit is written (see "Errors").
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
 count grows by the packet's stored length when its tail is stored and shrinks by the packet's sent
