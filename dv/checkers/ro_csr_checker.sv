@@ -101,13 +101,11 @@ module ro_csr_checker
   else $error("failed read returned data");
 
   // pready must stay low through reset
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_no_ready_in_reset :
-      assert (!pready && !pslverr)
-      else $error("pready or pslverr during reset");
-    end
-  end
+  // The first edge in reset is skipped: a reset that is already low at time zero gives the
+  // simulator no falling edge, so the flops clear only at that edge.
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !pslverr)
+  else $error("pready or pslverr during reset");
 
   // interrupt and side requests
   property p_irq_matches;

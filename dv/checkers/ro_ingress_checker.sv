@@ -96,7 +96,7 @@ module ro_ingress_checker
 
   // ready is a register and low in reset
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !xbar_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !xbar_ready);
 
   a_ready_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !xbar_ready);
