@@ -78,7 +78,8 @@ module ro_ingress_checker
       if (xbar_xoff[flow] != (flow_count[flow] >= cfg.flow_cap)) begin
         xoff_mismatch = 1'b1;
       end
-      if (flow_count[flow] > count_t'(BUF_FLITS)) begin
+      // flits read ahead of their tail in cut-through are still counted
+      if (flow_count[flow] > count_t'(BUF_FLITS + MAX_PKT_LEN - 1)) begin
         count_overflow = 1'b1;
       end
     end
