@@ -99,7 +99,7 @@ module ro_ingress
   logic xbar_ready_d;
   logic [1:0] store_count;
   logic [1:0] pending_count_s1;
-  logic [2:0] buf_room;
+  logic [3:0] buf_room;
 
   // stage 1
   logic flit_valid_s1;
@@ -179,7 +179,7 @@ module ro_ingress
   assign pending_count_s1 = {1'b0, stomp_valid_s1 || flit_valid_s1} + {1'b0, s1_hold};
 
   always_comb begin
-    for (int extra = 0; extra < 3; extra++) begin
+    for (int extra = 0; extra < 4; extra++) begin
       buf_room[extra] = {1'b0, fbuf_free_count} >=
           ROOM_W'(MAX_PKT_LEN + extra) + ROOM_W'(pending_count_s1);
     end
