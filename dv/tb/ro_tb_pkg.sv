@@ -1,3 +1,8 @@
+`timescale 1ns / 1ps
+
+// the class members are used by the testbench module, which the lint of this file does not follow
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
 package ro_tb_pkg;
   import ro_pkg::*;
 
@@ -35,26 +40,18 @@ package ro_tb_pkg;
   localparam int CntStompSent = 4;
   localparam int CntDiscardXoff = 5;
   localparam int CntDiscardHeadless = 6;
-  localparam int CntDiscardQuarantine = 7;
-  localparam int CntDiscardNospace = 8;
   localparam int CntParityError = 9;
   localparam int CntOverlength = 10;
   localparam int CntMissingTail = 11;
-  localparam int CntEccCorrected = 12;
-  localparam int CntEccUncorrectable = 13;
-  localparam int CntFlowtabParity = 14;
-  localparam int CntStallTimeout = 15;
-  localparam int CntReplay = 16;
   localparam int CntNak = 17;
   localparam int CntAckDamaged = 18;
-  localparam int CntReplayTimeout = 19;
 
   function automatic logic [15:0] counter_addr(int index);
-    return RegCounterBase + 16'(4 * index);
+    return RegCounterBase + 16'(unsigned'(4 * index));
   endfunction
 
   function automatic logic [15:0] quantum_addr(int flow);
-    return RegQuantumBase + 16'(4 * flow);
+    return RegQuantumBase + 16'(unsigned'(4 * flow));
   endfunction
 
   function automatic logic [CRC_W-1:0] link_crc(link_flit_t flit);
@@ -114,3 +111,5 @@ package ro_tb_pkg;
   endclass
 
 endpackage
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */

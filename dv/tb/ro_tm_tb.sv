@@ -1,5 +1,7 @@
 `timescale 1ns / 1ps
 
+// the testbench reads parts of registers and flow fields, and passes ints as flow numbers
+/* verilator lint_off UNUSEDSIGNAL */
 module ro_tm_tb;
   import ro_pkg::*;
   import ro_sample_pkg::*;
@@ -16,13 +18,20 @@ module ro_tm_tb;
   localparam int AckDelayDefault = AckLoopCycles - 5;
   localparam int NoPacket = -1;
   localparam int GrfbFlows = 32;
+
+  typedef longint unsigned cycle_t;
   // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
   localparam int CountLag = 3;
   localparam int HistoryDepth = (XOFF_LAG > CountLag) ? XOFF_LAG : CountLag;
+  localparam int CapSettle = NUM_FLOWS + 4 + 2 * CountLag;
+  localparam longint CapSettleCycles = longint'(CapSettle);
 
   // ports
   logic clk;
+  // sampled by the monitor at the falling edge and used as an asynchronous reset by the port
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic xbar_valid;
   xbar_flit_t xbar_flit;
   logic xbar_ready;
@@ -97,7 +106,6 @@ module ro_tm_tb;
   logic [NUM_FLOWS-1:0] xoff_history[HistoryDepth+1];
   int xbar_flow_pending[NUM_FLOWS];
   longint xbar_transfers;
-  longint xbar_last_transfer;
   longint xbar_head_transfer_cycle;
 
   // port intake as predicted from the transfers
@@ -201,7 +209,7 @@ module ro_tm_tb;
 
   function automatic void end_test();
     model.final_report();
-    errors += model.error_count();
+    errors += int'(model.error_count());
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
@@ -211,6 +219,10 @@ module ro_tm_tb;
     end
   endfunction
 
+  function automatic logic [31:0] word(int value);
+    return unsigned'(value);
+  endfunction
+
   function automatic data_t random_data();
     data_t data;
     for (int i = 0; i < DATA_W / 32; i++) data[32*i+:32] = $urandom;
@@ -218,7 +230,7 @@ module ro_tm_tb;
   endfunction
 
   function automatic int random_range(int low, int high);
-    return (high <= low) ? low : low + int'($urandom_range(high - low, 0));
+    return (high <= low) ? low : low + int'($urandom_range(unsigned'(high - low), 0));
   endfunction
 
   function automatic bit chance(int percent);
@@ -332,11 +344,11 @@ module ro_tm_tb;
     if (rx_outstanding > LINK_CREDITS)
       tb_error($sformatf("%0d flits held downstream, only %0d credits", rx_outstanding, LINK_CREDITS
                ));
-    if (rx_flits + 1 - rx_acked > REPLAY_DEPTH)
+    if (rx_flits + 1 - rx_acked > longint'(REPLAY_DEPTH))
       tb_error($sformatf(
                "%0d flits unacknowledged, at most %0d", rx_flits + 1 - rx_acked, REPLAY_DEPTH));
-    rx_credit_due.push_back(cycle + rx_credit_delay);
-    rx_ack_due_cycle.push_back(cycle + rx_ack_delay);
+    rx_credit_due.push_back(cycle + longint'(rx_credit_delay));
+    rx_ack_due_cycle.push_back(cycle + longint'(rx_ack_delay));
     rx_ack_due_index.push_back(rx_flits);
     rx_flits++;
   endfunction
@@ -430,7 +442,7 @@ module ro_tm_tb;
       order_length.push_back(link_index);
       order_cycle.push_back(cycle);
       link_packets[flow]++;
-      sent_now[flow] += link_index;
+      sent_now[flow] += longint'(link_index);
       sent_event_cycle.push_back(cycle);
       sent_event_flow.push_back(flow);
       sent_event_length.push_back(link_index);
@@ -473,7 +485,7 @@ module ro_tm_tb;
     // credits
     if (!rx_hold && next >= rx_stall_until) begin
       if (rx_stall_permille > 0 && int'($urandom_range(999, 0)) < rx_stall_permille) begin
-        rx_stall_until = next + random_range(1, rx_stall_max);
+        rx_stall_until = next + longint'(random_range(1, rx_stall_max));
       end else begin
         while (rx_credit_due.size() > 0 && rx_credit_due[0] <= next && credits < 3) begin
           void'(rx_credit_due.pop_front());
@@ -481,7 +493,7 @@ module ro_tm_tb;
         end
       end
     end
-    rx_next_credit = CREDIT_RETURN_W'(credits);
+    rx_next_credit = CREDIT_RETURN_W'(unsigned'(credits));
 
     // acknowledges
     while (rx_ack_due_cycle.size() > 0 && rx_ack_due_cycle[0] <= next) begin
@@ -495,7 +507,7 @@ module ro_tm_tb;
       rx_next_ack.seq = seq_t'(rx_flits - 1);
       rx_next_ack.check = ack_check(1'b1, rx_next_ack.seq);
       expected_count[CntNak]++;
-    end else if (rx_ack_ready >= rx_acked && next - rx_ack_last >= rx_ack_interval) begin
+    end else if (rx_ack_ready >= rx_acked && next - rx_ack_last >= longint'(rx_ack_interval)) begin
       rx_ack_last = next;
       if (!chance(rx_ack_drop_percent)) begin
         rx_next_ack_valid = 1'b1;
@@ -503,7 +515,7 @@ module ro_tm_tb;
         rx_next_ack.seq   = seq_t'(rx_ack_ready);
         rx_next_ack.check = ack_check(1'b0, rx_next_ack.seq);
         if (chance(rx_ack_damage_percent)) begin
-          rx_next_ack.check ^= ACK_CHECK_W'(1) << $urandom_range(ACK_CHECK_W - 1, 0);
+          rx_next_ack.check ^= ACK_CHECK_W'(1'b1) << $urandom_range(ACK_CHECK_W - 1, 0);
           expected_count[CntAckDamaged]++;
         end else begin
           rx_next_ack_good  = 1'b1;
@@ -522,7 +534,7 @@ module ro_tm_tb;
     flit.flow   = flit.head ? flow_t'(packet.flow) : flow_t'($urandom);
     flit.parity = even_parity(flit.data);
     if (index == packet.bad_parity_flit)
-      flit.parity ^= NUM_WORDS'(1) << $urandom_range(NUM_WORDS - 1, 0);
+      flit.parity ^= NUM_WORDS'(1'b1) << $urandom_range(NUM_WORDS - 1, 0);
     return flit;
   endfunction
 
@@ -632,7 +644,7 @@ module ro_tm_tb;
   endfunction
 
   function automatic void note_stored(int flow, int length);
-    stored_now[flow] += length;
+    stored_now[flow] += longint'(length);
     stored_event_cycle.push_back(cycle);
     stored_event_flow.push_back(flow);
     stored_event_length.push_back(length);
@@ -645,12 +657,12 @@ module ro_tm_tb;
     longint high;
     for (int i = 0; i < stored_event_cycle.size(); i++) begin
       int flow = stored_event_flow[i];
-      if (stored_event_stage[i] == 0 && stored_event_cycle[i] <= cycle - CountLag) begin
-        stored_late[flow] += stored_event_length[i];
+      if (stored_event_stage[i] == 0 && stored_event_cycle[i] <= cycle - longint'(CountLag)) begin
+        stored_late[flow] += longint'(stored_event_length[i]);
         stored_event_stage[i] = 1;
       end
-      if (stored_event_stage[i] == 1 && stored_event_cycle[i] <= cycle - 2 * CountLag) begin
-        stored_later[flow] += stored_event_length[i];
+      if (stored_event_stage[i] == 1 && stored_event_cycle[i] <= cycle - longint'(2 * CountLag)) begin
+        stored_later[flow] += longint'(stored_event_length[i]);
         stored_event_stage[i] = 2;
       end
     end
@@ -660,31 +672,30 @@ module ro_tm_tb;
       void'(stored_event_length.pop_front());
       void'(stored_event_stage.pop_front());
     end
-    while (sent_event_cycle.size() > 0 && sent_event_cycle[0] <= cycle - CountLag) begin
-      sent_late[sent_event_flow[0]] += sent_event_length[0];
+    while (sent_event_cycle.size() > 0 && sent_event_cycle[0] <= cycle - longint'(CountLag)) begin
+      sent_late[sent_event_flow[0]] += longint'(sent_event_length[0]);
       void'(sent_event_cycle.pop_front());
       void'(sent_event_flow.pop_front());
       void'(sent_event_length.pop_front());
     end
-    if (!xoff_check || since_reset < 4 * CountLag ||
-        cycle - flow_cap_changed < NUM_FLOWS + 4 + 2 * CountLag)
+    if (!xoff_check || since_reset < 4 * CountLag || cycle - flow_cap_changed < CapSettleCycles)
       return;
     for (int f = 0; f < NUM_FLOWS; f++) begin
       high = stored_late[f] - sent_late[f];
       low  = stored_later[f] - sent_now[f];
-      if (xoff_history[CountLag][f] && high < flow_cap_setting)
+      if (xoff_history[CountLag][f] && high < longint'(flow_cap_setting))
         tb_error($sformatf(
                  "xoff[%0d] high in cycle %0d with at most %0d flits held, cap %0d",
                  f,
-                 cycle - CountLag,
+                 cycle - longint'(CountLag),
                  high,
                  flow_cap_setting
                  ));
-      if (!xoff_history[CountLag][f] && low >= flow_cap_setting)
+      if (!xoff_history[CountLag][f] && low >= longint'(flow_cap_setting))
         tb_error($sformatf(
                  "xoff[%0d] low in cycle %0d with at least %0d flits held, cap %0d",
                  f,
-                 cycle - CountLag,
+                 cycle - longint'(CountLag),
                  low,
                  flow_cap_setting
                  ));
@@ -717,7 +728,6 @@ module ro_tm_tb;
       );
     if (transfer) begin
       xbar_transfers++;
-      xbar_last_transfer = cycle;
       intake_flit(xbar_packet, xbar_index, xbar_flit);
       xbar_index++;
       if (xbar_index == xbar_packet.data.size()) xbar_packet = null;
@@ -771,14 +781,15 @@ module ro_tm_tb;
   endfunction
 
   // every cycle, at the falling edge where all ports are settled
+  /* verilator lint_off BLKSEQ */
   always @(negedge clk) begin
     if (started) begin
       if (!random_seeded) begin
-        void'($urandom(seed ^ 32'h6c8e_9cf5));
+        void'($urandom(int'(seed ^ 32'h6c8e_9cf5)));
         random_seeded = 1'b1;
       end
       cycle++;
-      model.sample(cycle, take_sample());
+      model.sample(cycle_t'(cycle), take_sample());
 
       for (int k = HistoryDepth; k > 0; k--) xoff_history[k] = xoff_history[k-1];
       xoff_history[0] = rst_n ? xbar_xoff : '0;
@@ -803,6 +814,7 @@ module ro_tm_tb;
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   always @(posedge clk) begin
     if (started) begin
@@ -874,9 +886,9 @@ module ro_tm_tb;
   endtask
 
   task automatic reg_write(logic [15:0] address, logic [31:0] value, bit expect_error = 1'b0);
-    logic [31:0] rdata;
+    logic [31:0] unused_rdata;
     bit slverr;
-    apb_access(1'b1, address, value, rdata, slverr);
+    apb_access(1'b1, address, value, unused_rdata, slverr);
     if (slverr !== expect_error)
       tb_error($sformatf(
                "write %08h to %04h: pslverr %0b, expected %0b", value, address, slverr, expect_error
@@ -904,7 +916,7 @@ module ro_tm_tb;
   endtask
 
   task automatic set_quantum(int flow, int quantum);
-    reg_write(quantum_addr(flow), 32'(quantum));
+    reg_write(quantum_addr(flow), word(quantum));
   endtask
 
   function automatic tb_packet new_packet(int flow, int length);
@@ -951,7 +963,7 @@ module ro_tm_tb;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (!count_known[i]) continue;
       reg_read(counter_addr(i), value);
-      if (value !== 32'(expected_count[i]))
+      if (value !== 32'(unsigned'(expected_count[i])))
         tb_error($sformatf("COUNTER[%0d] is %0d, expected %0d", i, value, expected_count[i]));
     end
   endtask
@@ -1064,9 +1076,9 @@ module ro_tm_tb;
       int flow = random_range(0, NUM_FLOWS - 1);
       wait_cycles(random_range(5, 60));
       if (allow_bad && chance(15)) begin
-        reg_write(quantum_addr(flow), chance(50
-                  ) ? QUANTUM_MIN - 1 : QUANTUM_MAX + 1 + $urandom_range(3, 0) * 32'h1000_0000,
-                  1'b1);
+        logic [31:0] value = word(QUANTUM_MIN - 1);
+        if (chance(50)) value = word(QUANTUM_MAX + 1) + $urandom_range(3, 0) * 32'h1000_0000;
+        reg_write(quantum_addr(flow), value, 1'b1);
       end else begin
         set_quantum(flow, random_range(
                     QUANTUM_MIN, chance(50) ? clamp_quantum(4 * QUANTUM_MIN) : QUANTUM_MAX));
@@ -1084,7 +1096,7 @@ module ro_tm_tb;
     rx_stall_permille = random_range(0, 8);
     rx_ack_drop_percent = random_range(0, 5);
     rx_ack_damage_percent = random_range(0, 5);
-    if (chance(50)) reg_write(RegFlowCap, 32'(random_range(MAX_PKT_LEN, BUF_FLITS)));
+    if (chance(50)) reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN, BUF_FLITS)));
     for (int i = 0; i < flows; i++)
       if (chance(60))
         set_quantum(first + i, random_range(QUANTUM_MIN, clamp_quantum(8 * QUANTUM_MIN)));
@@ -1426,7 +1438,7 @@ module ro_tm_tb;
 
   task automatic test_xoff();
     logic [31:0] value;
-    reg_write(RegFlowCap, 32'(max_length(8)));
+    reg_write(RegFlowCap, word(max_length(8)));
     xbar_obey_xoff = 1'b1;
     xoff_traffic(12);
     reg_read(counter_addr(CntDiscardXoff), value);
@@ -1472,7 +1484,7 @@ module ro_tm_tb;
   task automatic check_log_entry(err_type_e kind, int flow);
     logic [31:0] value;
     reg_read(RegErrlogEntry, value);
-    if (value[3:0] != kind)
+    if (err_type_e'(value[3:0]) != kind)
       tb_error($sformatf("error log type %0d, expected %0d", value[3:0], kind));
     else if (flow >= 0 && value[4+:FLOW_W] != flow_t'(flow))
       tb_error($sformatf("error log flow %0d, expected %0d", value[4+:FLOW_W], flow));
@@ -1482,7 +1494,7 @@ module ro_tm_tb;
   task automatic test_parity();
     tb_packet packet;
     int flows[$];
-    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS));
+    reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
     for (int i = 0; i < 6; i++) begin
       int length = random_range(1, max_length(6));
       packet = new_packet(1 + i % 3, length);
@@ -1494,7 +1506,7 @@ module ro_tm_tb;
     end
     if (irq !== 1'b1) tb_error("irq not raised by a parity error");
     foreach (flows[i]) check_log_entry(ERR_PARITY, flows[i]);
-    reg_write(RegIrqStatus, 32'(1 << IRQ_INGRESS));
+    reg_write(RegIrqStatus, word(1 << IRQ_INGRESS));
     wait_cycles(2);
     if (irq !== 1'b0) tb_error("irq still high after IRQ_STATUS was cleared");
     check_counters();
@@ -1527,7 +1539,7 @@ module ro_tm_tb;
       wait_drain();
       if (expected_count[CntDiscardHeadless] == 0) tb_error("no head-less flit after the reset");
       reg_read(RegStatus, value);
-      if (value[12:8] != 5'(headless_runs))
+      if (value[12:8] != 5'(unsigned'(headless_runs)))
         tb_error($sformatf("error log holds %0d entries, expected %0d", value[12:8], headless_runs
                  ));
       check_log_entry(ERR_HEADLESS, -1);
@@ -1550,7 +1562,7 @@ module ro_tm_tb;
 
   task automatic test_overlength();
     int limit = max_length(8) / 2 + 1;
-    reg_write(RegMaxPktLen, 32'(limit));
+    reg_write(RegMaxPktLen, word(limit));
     send(1, limit + 3);
     send(2, limit);
     send(1, limit - 1);
@@ -1572,7 +1584,7 @@ module ro_tm_tb;
 
   task automatic test_ack();
     logic [31:0] value;
-    reg_write(RegIrqEnable, 32'(1 << IRQ_LINK));
+    reg_write(RegIrqEnable, word(1 << IRQ_LINK));
     rx_ack_damage_percent = 30;
     rx_ack_drop_percent   = 10;
     for (int i = 0; i < 60; i++) begin
@@ -1635,8 +1647,8 @@ module ro_tm_tb;
     reg_write(RegCtrl, 1);
     reg_check(RegCtrl, 1, "CTRL");
     reg_write(RegCtrl, 0);
-    reg_write(RegIrqEnable, 8'hA5);
-    reg_check(RegIrqEnable, 8'hA5, "IRQ_ENABLE");
+    reg_write(RegIrqEnable, 32'hA5);
+    reg_check(RegIrqEnable, 32'hA5, "IRQ_ENABLE");
     reg_write(RegIrqEnable, 0);
     reg_write(RegFlowCap, 0);
     reg_check(RegFlowCap, 0, "FLOW_CAP");
@@ -1649,21 +1661,21 @@ module ro_tm_tb;
     reg_write(RegMaxPktLen, 1);
     reg_check(RegMaxPktLen, 1, "MAX_PKT_LEN");
     reg_write(RegMaxPktLen, MAX_PKT_LEN);
-    reg_write(RegStallLimit, 16'hBEEF);
-    reg_check(RegStallLimit, 16'hBEEF, "STALL_LIMIT");
-    reg_write(RegReplayTimeout, 16'h1234);
-    reg_check(RegReplayTimeout, 16'h1234, "REPLAY_TIMEOUT");
+    reg_write(RegStallLimit, 32'hBEEF);
+    reg_check(RegStallLimit, 32'hBEEF, "STALL_LIMIT");
+    reg_write(RegReplayTimeout, 32'h1234);
+    reg_check(RegReplayTimeout, 32'h1234, "REPLAY_TIMEOUT");
     reg_write(RegScrubInterval, 0);
     reg_check(RegScrubInterval, 0, "SCRUB_INTERVAL");
-    reg_write(RegNakLimit, 8'h3C);
-    reg_check(RegNakLimit, 8'h3C, "NAK_LIMIT");
+    reg_write(RegNakLimit, 32'h3C);
+    reg_check(RegNakLimit, 32'h3C, "NAK_LIMIT");
     for (int i = 0; i < 6; i++) begin
       int flow = (i == 0) ? NUM_FLOWS - 1 : random_range(0, NUM_FLOWS - 1);
       int quantum = (i == 1) ? QUANTUM_MIN : (i == 2) ? QUANTUM_MAX : random_range(
           QUANTUM_MIN, QUANTUM_MAX
       );
       set_quantum(flow, quantum);
-      reg_check(quantum_addr(flow), quantum, "QUANTUM");
+      reg_check(quantum_addr(flow), word(quantum), "QUANTUM");
     end
 
     // read-only registers ignore writes
@@ -1677,7 +1689,7 @@ module ro_tm_tb;
     // out of range values keep the register
     reg_write(RegFlowCap, BUF_FLITS / 2);
     reg_write(RegFlowCap, BUF_FLITS + 1, 1'b1);
-    reg_write(RegFlowCap, 32'h8000_0000 | (BUF_FLITS / 2), 1'b1);
+    reg_write(RegFlowCap, 32'h8000_0000 | word(BUF_FLITS / 2), 1'b1);
     reg_check(RegFlowCap, BUF_FLITS / 2, "FLOW_CAP");
     reg_write(RegMaxPktLen, 0, 1'b1);
     reg_write(RegMaxPktLen, MAX_PKT_LEN + 1, 1'b1);
@@ -1709,7 +1721,7 @@ module ro_tm_tb;
     check_counters();
 
     // error log, status, irq and W1C
-    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS) | 32'(1 << IRQ_ERRLOG_OVERFLOW));
+    reg_write(RegIrqEnable, word(1 << IRQ_INGRESS) | word(1 << IRQ_ERRLOG_OVERFLOW));
     for (int i = 0; i < ERRLOG_DEPTH + 2; i++) begin
       tb_packet packet = new_packet(0, 1);
       packet.has_head = 1'b0;
@@ -1719,17 +1731,17 @@ module ro_tm_tb;
     wait_drain();
     wait_cycles(2);
     reg_read(RegStatus, value);
-    if (value[12:8] != ERRLOG_DEPTH || !value[16])
+    if (value[12:8] != 5'(unsigned'(ERRLOG_DEPTH)) || !value[16])
       tb_error($sformatf(
                "STATUS %08h after %0d errors, log of %0d", value, ERRLOG_DEPTH + 2, ERRLOG_DEPTH));
     reg_read(RegIrqStatus, value);
-    if (value != (32'(1 << IRQ_INGRESS) | 32'(1 << IRQ_ERRLOG_OVERFLOW)))
+    if (value != (word(1 << IRQ_INGRESS) | word(1 << IRQ_ERRLOG_OVERFLOW)))
       tb_error($sformatf("IRQ_STATUS %08h", value));
     if (irq !== 1'b1) tb_error("irq low with enabled status bits");
-    reg_write(RegIrqStatus, 32'(1 << IRQ_INGRESS));
-    reg_check(RegIrqStatus, 32'(1 << IRQ_ERRLOG_OVERFLOW), "IRQ_STATUS");
+    reg_write(RegIrqStatus, word(1 << IRQ_INGRESS));
+    reg_check(RegIrqStatus, word(1 << IRQ_ERRLOG_OVERFLOW), "IRQ_STATUS");
     if (irq !== 1'b1) tb_error("irq low with the overflow bit set");
-    reg_write(RegIrqEnable, 32'(1 << IRQ_INGRESS));
+    reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
     wait_cycles(2);
     if (irq !== 1'b0) tb_error("irq high with no enabled status bit");
     reg_write(RegErrlogCtrl, 1);
@@ -1853,13 +1865,14 @@ module ro_tm_tb;
 
     // the crossbar and the link run at one rate, so the backlog is built with the link held
     rx_hold = 1'b1;
-    end_cycle = cycle + 50 * total;
+    end_cycle = cycle + longint'(50 * total);
     while (cycle < end_cycle) begin
-      foreach (flows[i])
-      if (xbar_flow_pending[flows[i]] < 2) send(flows[i], random_range(1, MAX_PKT_LEN));
+      foreach (flows[i]) begin
+        if (xbar_flow_pending[flows[i]] < 2) send(flows[i], random_range(1, MAX_PKT_LEN));
+      end
       @(posedge clk);
       if (rx_hold && xbar_valid && !xbar_ready) begin
-        end_cycle = cycle + 50 * total;
+        end_cycle = cycle + longint'(50 * total);
         rx_hold   = 1'b0;
       end
     end
@@ -1880,11 +1893,11 @@ module ro_tm_tb;
     grfb_set_flows(flows, quanta);
     set_quantum(1, quantum_low());
     set_quantum(2, quantum_low());
-    reg_write(RegFlowCap, 32'(max_length(16)));
+    reg_write(RegFlowCap, word(max_length(16)));
     rx_hold = 1'b1;
-    while (stored_now[2] - sent_now[2] < max_length(
+    while (stored_now[2] - sent_now[2] < longint'(max_length(
         16
-    )) begin
+    ))) begin
       if (xbar_flow_pending[2] < 4) send(2, 1);
       @(posedge clk);
     end
@@ -1914,7 +1927,7 @@ module ro_tm_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     verbose = $test$plusargs("VERBOSE");
-    void'($urandom(seed));
+    void'($urandom(int'(seed)));
     model = new();
     if (verbose) model.set_verbose(1);
 
@@ -2065,3 +2078,4 @@ module ro_tm_tb;
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
