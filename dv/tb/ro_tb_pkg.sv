@@ -95,6 +95,7 @@ package ro_tb_pkg;
     bit has_tail = 1'b1;
     int bad_parity_flit = -1;
     bit predicted_discard;
+    bit picked_obeying;
     longint first_cycle = -1;
   endclass
 
@@ -105,6 +106,7 @@ package ro_tb_pkg;
     longint head_cycle;
     data_t data[$];
     bit stomp[$];
+    longint arrival[$];
     bit complete;
     // a parity error leaves the flits from here on open: stomp may be set and the packet may end early
     int loose_from = -1;

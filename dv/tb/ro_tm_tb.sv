@@ -18,6 +18,11 @@ module ro_tm_tb;
   localparam int AckDelayDefault = AckLoopCycles - 5;
   localparam int NoPacket = -1;
   localparam int GrfbFlows = 32;
+  // a returned credit or an acknowledge is usable 5 cycles later at the latest
+  localparam longint ReturnLatency = 5;
+  // a flit transferred in t may leave in t + 5, one more cycle and two idle cycles for bank conflicts
+  localparam longint ArrivalSlack = 6;
+  localparam int StallTolerance = 2;
 
   typedef longint unsigned cycle_t;
   // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
@@ -189,6 +194,15 @@ module ro_tm_tb;
   real grfb_worst;
   int flow_backlog[NUM_FLOWS];
 
+  // returns and acknowledges sure to be usable, for the progress check
+  longint return_cycle[$];
+  int return_count[$];
+  longint credits_usable;
+  longint ack_cycle[$];
+  longint ack_upto[$];
+  longint acked_usable;
+  int link_idle_run;
+
   // register interface
   int apb_access_cycles;
   bit writer_stop;
@@ -269,6 +283,13 @@ module ro_tm_tb;
     sent_event_cycle.delete();
     sent_event_flow.delete();
     sent_event_length.delete();
+    return_cycle.delete();
+    return_count.delete();
+    credits_usable = 0;
+    ack_cycle.delete();
+    ack_upto.delete();
+    acked_usable  = 0;
+    link_idle_run = 0;
     rx_credit_due.delete();
     rx_ack_due_cycle.delete();
     rx_ack_due_index.delete();
@@ -469,7 +490,41 @@ module ro_tm_tb;
   function automatic void account_receiver_inputs();
     if (!rst_n) return;
     rx_outstanding -= int'(link_credit_return);
-    if (ack_valid && rx_ack_good && rx_ack_index + 1 > rx_acked) rx_acked = rx_ack_index + 1;
+    if (link_credit_return != 0) begin
+      return_cycle.push_back(cycle);
+      return_count.push_back(int'(link_credit_return));
+    end
+    if (ack_valid && rx_ack_good && rx_ack_index + 1 > rx_acked) begin
+      rx_acked = rx_ack_index + 1;
+      ack_cycle.push_back(cycle);
+      ack_upto.push_back(rx_acked);
+    end
+  endfunction
+
+  // mid-packet, the link may idle only for want of a flit, a credit or a replay slot
+  function automatic void check_link_progress();
+    bit waiting;
+    while (return_cycle.size() > 0 && return_cycle[0] + ReturnLatency < cycle) begin
+      void'(return_cycle.pop_front());
+      credits_usable += longint'(return_count.pop_front());
+    end
+    while (ack_cycle.size() > 0 && ack_cycle[0] + ReturnLatency < cycle) begin
+      void'(ack_cycle.pop_front());
+      acked_usable = ack_upto.pop_front();
+    end
+    waiting = rst_n && !link_valid && link_open && link_expect != null &&
+        link_index < link_expect.arrival.size() &&
+        link_expect.arrival[link_index] + ArrivalSlack < cycle &&
+        longint'(LINK_CREDITS) - rx_flits + credits_usable > 0 &&
+        rx_flits - acked_usable < longint'(REPLAY_DEPTH);
+    link_idle_run = waiting ? link_idle_run + 1 : 0;
+    if (link_idle_run == StallTolerance + 1)
+      tb_error($sformatf(
+               "flow %0d packet %0d: flit %0d held with a credit and a replay slot",
+               link_flow,
+               link_expect.serial,
+               link_index
+               ));
   endfunction
 
   function automatic void receiver_step();
@@ -583,6 +638,7 @@ module ro_tm_tb;
         xoff_check = 1'b0;
         if (intake_expect != null) begin
           intake_expect.data.push_back('0);
+          intake_expect.arrival.push_back(cycle);
           intake_expect.stomp.push_back(1'b1);
           intake_expect.complete = 1'b1;
           note_stored(intake_expect.flow, intake_expect.data.size());
@@ -621,6 +677,7 @@ module ro_tm_tb;
 
   function automatic void store_flit(xbar_flit_t flit, bit bad_parity);
     intake_expect.data.push_back(flit.data);
+    intake_expect.arrival.push_back(cycle);
     intake_expect.stomp.push_back(1'b0);
     expected_count[CntFlitIn]++;
     if (bad_parity) begin
@@ -711,7 +768,7 @@ module ro_tm_tb;
       bit all_high = 1'b1;
       for (int k = 0; k <= XOFF_LAG; k++) all_high &= xoff_history[k][xbar_packet.flow];
       xbar_packet.predicted_discard = all_high;
-      if (all_high && xbar_obey_xoff)
+      if (all_high && xbar_packet.picked_obeying)
         tb_error($sformatf(
                  "crossbar presented a head of flow %0d against its xoff", xbar_packet.flow));
     end
@@ -748,6 +805,7 @@ module ro_tm_tb;
           if (xbar_packet != null) begin
             xbar_index = 0;
             xbar_packet.first_cycle = cycle + 1;
+            xbar_packet.picked_obeying = xbar_obey_xoff;
           end
         end
         if (xbar_packet != null) begin
@@ -807,6 +865,7 @@ module ro_tm_tb;
       crossbar_step();
       receiver_step();
       check_xoff_counts();
+      check_link_progress();
 
       if (cycle > cycle_limit) begin
         tb_error($sformatf("cycle budget of %0d exceeded", cycle_limit));
@@ -1086,10 +1145,11 @@ module ro_tm_tb;
     end
   endtask
 
-  task automatic test_random();
+  task automatic test_random(bit with_errors);
     int flows = (NUM_FLOWS < 64) ? NUM_FLOWS : random_range(8, 64);
     int first = random_range(0, NUM_FLOWS - flows);
     int packets = (NUM_FLOWS < 64) ? 400 : 600;
+    tb_packet packet;
     xbar_gap_percent = random_range(0, 30);
     rx_credit_delay = random_range(1, 20);
     rx_ack_interval = random_range(1, 8);
@@ -1097,6 +1157,12 @@ module ro_tm_tb;
     rx_ack_drop_percent = random_range(0, 5);
     rx_ack_damage_percent = random_range(0, 5);
     if (chance(50)) reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN, BUF_FLITS)));
+    if (with_errors) begin
+      rx_stall_permille = random_range(5, 20);
+      rx_stall_max = random_range(50, 400);
+      reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN / 2, BUF_FLITS / 4)));
+      if (chance(50)) reg_write(RegMaxPktLen, word(random_range(MAX_PKT_LEN / 2, MAX_PKT_LEN)));
+    end
     for (int i = 0; i < flows; i++)
       if (chance(60))
         set_quantum(first + i, random_range(QUANTUM_MIN, clamp_quantum(8 * QUANTUM_MIN)));
@@ -1104,7 +1170,13 @@ module ro_tm_tb;
     fork
       begin
         for (int i = 0; i < packets; i++) begin
-          send(first + random_range(0, flows - 1), random_length());
+          packet = new_packet(first + random_range(0, flows - 1), random_length());
+          if (with_errors) begin
+            if (chance(3)) packet.bad_parity_flit = random_range(0, packet.data.size() - 1);
+            if (chance(2)) packet.has_head = 1'b0;
+            if (i % 50 == 0) xbar_obey_xoff = chance(70);
+          end
+          queue_packet(packet);
           if (xbar_pending.size() > 32) wait_pending(16);
         end
         wait_crossbar_idle();
@@ -1112,6 +1184,7 @@ module ro_tm_tb;
       end
       quantum_writer(1'b1);
     join
+    xbar_obey_xoff = 1'b1;
     rx_stall_permille = 0;
     rx_ack_drop_percent = 0;
     rx_ack_damage_percent = 0;
@@ -1849,7 +1922,9 @@ module ro_tm_tb;
     int quantum_high = clamp_quantum(9 * quantum_low());
     int count = (NUM_FLOWS >= 21) ? 20 : NUM_FLOWS - 1;
     int total = 0;
+    int rounds = 50;
     longint end_cycle;
+    void'($value$plusargs("ROUNDS=%d", rounds));
     for (int i = 1; i <= count; i++) begin
       int quantum = (i <= count / 2) ? quantum_low() : quantum_high;
       set_quantum(i, quantum);
@@ -1865,14 +1940,14 @@ module ro_tm_tb;
 
     // the crossbar and the link run at one rate, so the backlog is built with the link held
     rx_hold = 1'b1;
-    end_cycle = cycle + longint'(50 * total);
+    end_cycle = cycle + longint'(rounds) * longint'(total);
     while (cycle < end_cycle) begin
       foreach (flows[i]) begin
         if (xbar_flow_pending[flows[i]] < 2) send(flows[i], random_range(1, MAX_PKT_LEN));
       end
       @(posedge clk);
       if (rx_hold && xbar_valid && !xbar_ready) begin
-        end_cycle = cycle + longint'(50 * total);
+        end_cycle = cycle + longint'(rounds) * longint'(total);
         rx_hold   = 1'b0;
       end
     end
@@ -1986,7 +2061,11 @@ module ro_tm_tb;
       end
       "random": begin
         cycle_limit = 400_000;
-        test_random();
+        test_random(1'b0);
+      end
+      "random_errors": begin
+        cycle_limit = 400_000;
+        test_random(1'b1);
       end
       "credit_zero": begin
         cycle_limit = 50_000;
@@ -2065,7 +2144,7 @@ module ro_tm_tb;
         test_utilization();
       end
       "fairness": begin
-        cycle_limit = 400_000;
+        cycle_limit = 100_000_000;
         test_fairness();
       end
       "fairness_err": begin
