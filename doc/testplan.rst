@@ -15,6 +15,8 @@ The testbench also checks the link on its own, independently of the reference mo
   ``link_valid`` is low;
 * at most ``LINK_CREDITS`` flits are held downstream and at most ``REPLAY_DEPTH`` are
   unacknowledged;
+* inside a packet the link idles no more than two cycles in a row while the next flit has been
+  stored and a credit and a replay slot have been free for 5 cycles;
 * each flow's packets arrive in order with the data, length, head, tail and stomp marks that its
   crossbar transfers call for;
 * ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits within the timing
@@ -50,7 +52,11 @@ Tests
    * - ``random``
      - up to 64 flows, lengths 1 to L, gaps, credit stalls, lost and damaged ACKs, quantum and
        cap writes during traffic, invalid quanta
-     - passes; at proof size the ingress checker's count range assertion fails
+     - passes
+   * - ``random_errors``
+     - the random load with long credit stalls, a small cap, a lowered ``MAX_PKT_LEN``, parity
+       errors, head-less runs and a crossbar that ignores xoff at times
+     - passes
    * - ``credit_zero``
      - a packet that brings C to exactly 0 moves the flow to the next round, one flit less keeps
        it in the round
@@ -113,7 +119,7 @@ Tests
    * - ``utilization``
      - a full buffer of one flow of 1-flit packets, every flow of 1-flit packets and 1 to L
        flits mixed, measured
-     - passes
+     - fails: the link idles up to 118 cycles inside a packet while the crossbar writes
    * - ``fairness``
      - the reference paper's 20-flow load with quanta 19 and 171, GRFB measured
      - passes; the GRFB exceeds 2F + 2L (known from the design review)
@@ -145,6 +151,9 @@ Measured results
    * - GRFB, 20-flow load, 50 rounds
      - at most 4,056
      - 22,600
+   * - GRFB, 20-flow load, 2,000 rounds (``+ROUNDS=2000``, about 3.8 million cycles)
+     - at most 4,056
+     - 25,500
    * - GRFB, ERR counterexample, 200 pairs
      - at most 96
      - 68
@@ -159,5 +168,5 @@ Not covered
 
 ECC errors in the buffer and the replay buffer, flowtab parity errors, the stall watchdog and
 quarantine cannot be reached from the ports and are left to the unit testbenches. The
-full-width RC wrap takes about a million cycles and runs outside CI. The NAK replay is not built,
+full-width RC wrap and the 2,000-round fairness run take minutes and run outside CI. The NAK replay is not built,
 so the receiver model never expects a replayed flit.
