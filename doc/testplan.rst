@@ -167,6 +167,6 @@ Not covered
 -----------
 
 ECC errors in the buffer and the replay buffer, flowtab parity errors, the stall watchdog and
-quarantine cannot be reached from the ports and are left to the unit testbenches. The
-full-width RC wrap and the 2,000-round fairness run take minutes and run outside CI. The NAK replay is not built,
-so the receiver model never expects a replayed flit.
+quarantine cannot be reached from the ports and are left to the unit testbenches. The full-width
+RC wrap and the 2,000-round fairness run take minutes and run outside CI. The NAK replay is not
+built, so the receiver model never expects a replayed flit.
