@@ -1793,6 +1793,26 @@ module ro_tm_tb;
     expected_count[CntFlitSent] = 0;
     check_counters();
 
+    // cleared under traffic, a clear may act from the first access cycle on
+    for (int i = 0; i < 200; i++) send(2, 1);
+    wait_cycles(60);
+    reg_write(counter_addr(CntFlitSent), 0);
+    expected_count[CntFlitSent] = 0;
+    wait_drain();
+    count_known[CntFlitSent] = 1'b0;
+    check_counters();
+    count_known[CntFlitSent] = 1'b1;
+    reg_read(counter_addr(CntFlitSent), value);
+    if (longint'(value) < expected_count[CntFlitSent] ||
+        longint'(value) > expected_count[CntFlitSent] + 1)
+      tb_error($sformatf(
+               "COUNTER[%0d] cleared under traffic reads %0d, expected %0d",
+               CntFlitSent,
+               value,
+               expected_count[CntFlitSent]
+               ));
+    expected_count[CntFlitSent] = longint'(value);
+
     // error log, status, irq and W1C
     reg_write(RegIrqEnable, word(1 << IRQ_INGRESS) | word(1 << IRQ_ERRLOG_OVERFLOW));
     for (int i = 0; i < ERRLOG_DEPTH + 2; i++) begin
