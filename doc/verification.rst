@@ -63,10 +63,13 @@ accepts both values.
 
 The model does not predict ECC errors, flowtab parity errors or the error log, so it does not
 compare ``ecc_corrected``, ``ecc_uncorrectable``, ``flowtab_parity``, ERRLOG_ENTRY, the log
-fields of STATUS or the IRQ_STATUS bits that follow them. It takes an entry as freed when its
-flit is read. A head that follows a missing tail within two entries of the space limit is
-accepted with a warning. A head that arrives while the rest of a cut or discarded packet is
-being dropped may or may not count as a missing tail, and the model accepts both counts.
+fields of STATUS or the IRQ_STATUS bits that follow them.
+
+A head that follows a missing tail, or that arrives while the rest of a cut or discarded packet
+is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries. The interface does not say
+when a read entry counts as free. The model counts the entries read up to the cycle before the
+head and flags a head that a read two cycles earlier or later would decide the other way. Such a
+head may or may not count as a missing tail, and the model accepts both counts.
 
 Measurements
 ------------

@@ -95,6 +95,8 @@ package ro_ref_pkg;
     bit tail;
     bit stomp;
     bit added;
+    bit parity_error;
+    bit cut;
     int xfer_cycle;
   } ref_flit_t;
 
@@ -730,6 +732,8 @@ package ro_ref_pkg;
       stored.tail = flit.tail;
       stored.stomp = 0;
       stored.added = 0;
+      stored.parity_error = 0;
+      stored.cut = 0;
       stored.xfer_cycle = now;
 
       if (flit.head) begin
@@ -743,6 +747,8 @@ package ro_ref_pkg;
           closing.tail = 1;
           closing.stomp = 1;
           closing.added = 1;
+          closing.parity_error = 0;
+          closing.cut = 0;
           closing.xfer_cycle = now;
           note(1, $sformatf("missing tail closes %s", open_packet.describe()));
           count_event(CNT_MISSING_TAIL, now);
@@ -751,6 +757,7 @@ package ro_ref_pkg;
         end else if (discard_rest) begin
           note(1, "head ends the discard of the previous packet, missing tail may be counted");
           counter_high[CNT_MISSING_TAIL]++;
+          added_tail = 1;
         end
         discard_rest = 0;
         packet_flits = 1;
@@ -789,13 +796,13 @@ package ro_ref_pkg;
       // parity and over-length
       if (parity_bad(flit)) begin
         stored.stomp = 1;
-        count_event(CNT_PARITY_ERROR, now);
+        stored.parity_error = 1;
         note(1, $sformatf("parity error on flit %0d of %s", packet_flits, open_packet.describe()));
       end
       if (!flit.tail && packet_flits >= max_pkt_len) begin
         stored.tail  = 1;
         stored.stomp = 1;
-        count_event(CNT_OVERLENGTH, now);
+        stored.cut   = 1;
         note(1, $sformatf("over-length cut at flit %0d of %s", packet_flits, open_packet.describe()
              ));
         discard_rest = 1;
@@ -835,6 +842,8 @@ package ro_ref_pkg;
     function void book_flit(ro_ref_packet packet, ref_flit_t flit);
       stored_total++;
       count_event(CNT_FLIT_IN, flit.xfer_cycle);
+      if (flit.parity_error) count_event(CNT_PARITY_ERROR, flit.xfer_cycle);
+      if (flit.cut) count_event(CNT_OVERLENGTH, flit.xfer_cycle);
       if (unsent_by_cycle.exists(flit.xfer_cycle)) unsent_by_cycle[flit.xfer_cycle]++;
       else unsent_by_cycle[flit.xfer_cycle] = 1;
       if (flit.tail) begin
@@ -856,33 +865,26 @@ package ro_ref_pkg;
         fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
     endfunction
 
-    // A head that follows a missing tail needs room for a whole packet. Entries are taken
-    // as freed when read (link cycle - 3), and the read of the two cycles around the check
-    // may fall either side, so a head within that margin is accepted and flagged.
+    // A head that follows a missing tail, or the dropped rest of a packet, needs room for a
+    // whole packet. The interface does not say when a read entry counts as free, so the
+    // decision takes entries read up to the cycle before the head, and a head that other
+    // timings between t-3 and t+1 would decide the other way is flagged and either count of
+    // discard_nospace is accepted.
     function void decide_nospace();
       while (pending_nospace.size() != 0 && pending_nospace[0].head_cycle <= now - 4) begin
         ro_ref_packet packet = pending_nospace.pop_front();
         int used = nospace_used.pop_front();
         int t = packet.head_cycle;
-        int free_low = BUF_FLITS - int'(used - reads_until(t - 2));
+        int free_low = BUF_FLITS - int'(used - reads_until(t - 3));
+        int free = BUF_FLITS - int'(used - reads_until(t - 1));
         int free_high = BUF_FLITS - int'(used - reads_until(t + 1));
-        if (free_high < MAX_PKT_LEN) begin
-          note(1, $sformatf(
-               "head of flow %0d at %0d discarded for space (%0d free)", packet.flow, t, free_high
-               ));
-          count_event(CNT_DISCARD_NOSPACE, t);
-          discarded_packets++;
-          if (open_packet == packet) begin
-            open_packet  = null;
-            discard_rest = 1;
-          end
-          continue;
-        end
-        if (free_low < MAX_PKT_LEN) begin
+        bit doubtful = free_low < MAX_PKT_LEN && free_high >= MAX_PKT_LEN;
+
+        if (doubtful) begin
           uncertain_admissions++;
           warnings++;
-          note(0, $sformatf(
-               "warning: head of flow %0d at %0d taken with %0d to %0d free entries",
+          note(1, $sformatf(
+               "head of flow %0d at %0d finds %0d to %0d free entries",
                packet.flow,
                t,
                free_low,
@@ -890,6 +892,20 @@ package ro_ref_pkg;
                ));
           counter_high[CNT_DISCARD_NOSPACE]++;
         end
+
+        if (free < MAX_PKT_LEN) begin
+          note(1, $sformatf(
+               "head of flow %0d at %0d discarded for space (%0d free)", packet.flow, t, free));
+          if (!doubtful) count_event(CNT_DISCARD_NOSPACE, t);
+          else irq_event(IRQ_INGRESS, t);
+          discarded_packets++;
+          if (open_packet == packet) begin
+            open_packet  = null;
+            discard_rest = 1;
+          end
+          continue;
+        end
+
         packet.uncertain = 0;
         foreach (packet.flits[k]) book_flit(packet, packet.flits[k]);
         accept(packet);
