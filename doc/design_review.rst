@@ -1,0 +1,124 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and worked
+concrete cases through it. A second reading of the plan added six cases. Each row gives the failing
+case, its severity, the fix in the design or the reason for none, and the test or run that covers
+it. Test names are those of the top-level testbench (``make test``) unless a unit is named. A row
+whose feature is not built yet says so, and its test is listed in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - A lone flow ends a packet and its next head arrives in the same cycle; the buffer popped
+       before it appended and granted a freed head.
+     - high
+     - One order everywhere: append before pop. A pop of an empty queue returns the appended head.
+     - ``cut_through``; buffer unit test ``fbuf_lone``
+   * - A charge re-enqueue and an activation go to one list in one cycle, ordered both ways in
+       different parts of the plan.
+     - medium
+     - The arriving flow is placed first.
+     - ``same_list``; scheduler unit test
+   * - A 1-flit packet selected and read in the same cycle was never charged, so RC stopped.
+     - high
+     - A grant is followed by its first read in the next cycle at the earliest; selection is passed
+       through from activation to keep the latency.
+     - ``single_idle``, ``latency``
+   * - xoff needed a same-cycle reaction from the crossbar.
+     - medium
+     - A stated reaction time ``XOFF_LAG`` of 2 cycles; a head is discarded only if xoff was high
+       from ``XOFF_LAG`` cycles before its first presentation.
+     - ``xoff``; ingress unit test
+   * - A quarantined flow in no list was never released.
+     - high
+     - Quarantine acts by the flow's state (see the second review for the final rule).
+     - not built: quarantine
+   * - A double-bit error is known only after the next flit was read.
+     - high
+     - The stomp goes on the packet's last flit in the read pipeline and the drain starts after the
+       last read issued.
+     - not built: the stomped flit is sent in place, the rest of the packet is still sent
+   * - The stall watchdog dropped healthy packets while credits were exhausted.
+     - high
+     - The watchdog counts only cycles with a credit and a window slot but no flit to send.
+     - not built: watchdog; ``stall_waiting`` covers the held link without loss
+   * - A bit flip in a link pointer could not be recovered.
+     - medium
+     - Pointer arrays are flops without check bits in this design; a pointer word held in RAM would
+       carry SECDED and an uncorrectable one is fatal.
+     - no pointer RAM exists, so nothing to test
+   * - The replay buffer had no protection.
+     - medium
+     - Replay data carries SECDED in its sideband; a sequence number NAKed past a limit is fatal.
+     - not built: replay
+   * - The scheduler tables needed more ports than their storage had.
+     - high
+     - A per-table access budget: C and phi each 1R1W, EC read at activation (started in the
+       ingress stage) and written at charge, flags in flop vectors, flop register files where more
+       ports are needed.
+     - ``utilization`` (utilization with 512 flows of 1-flit packets)
+   * - The fairness target (2F + 2 L_max) is below EBRR's own bound for the 20-flow load.
+     - high
+     - None in the design, and the target is kept. The measured figure is reported with the target
+       and the paper's bound, and a miss is a known issue.
+     - ``fairness``, ``fairness_err``
+   * - Long simulation runs were not budgeted.
+     - medium
+     - Simulation speed is measured and the long runs are placed where CI time allows; the RC wrap
+       also runs at the proof size.
+     - ``rc_wrap``, run times in the ``make test`` output
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - A head held by ``xbar_ready`` while its flow's xoff rises is discarded, although the
+       crossbar obeyed.
+     - high
+     - Fixed in the rule: the lag counts from the head's first presentation, not its transfer.
+     - ``xoff_held``; ingress unit test
+   * - Quarantine after one double-bit error drains every intact packet of the flow and idles the
+       link for hundreds of cycles.
+     - high
+     - Rule changed: quarantine suspends scheduling only, the damaged packet alone is stomped and
+       drained, and the flow returns with a fresh quantum and its queue intact.
+     - not built: quarantine
+   * - A stomp that closes a packet still open at intake corrupts the flow's flit count and can
+       hold its xoff for good.
+     - high
+     - Rule added: the stored flits are counted before the released ones are taken off, and later
+       flits of that packet change no count.
+     - not built: watchdog
+   * - After a port reset the crossbar's partly sent packet arrives without a head.
+     - medium
+     - Rule added: a flit with no packet open and no head is discarded and counted without
+       allocating an entry.
+     - ``headless``
+   * - A write that must share the bank being read delays the read, and a 128-flit packet written
+       into the last free bank idles the link for 128 cycles.
+     - medium
+     - Still open: the read waits for the write in this design. The fix under consideration gives
+       the read priority and holds the write in an ingress skid register with ``xbar_ready`` low.
+     - open, listed in the known issues
+   * - Deferring the quantum update to selection would apply a value written while the flow is
+       backlogged.
+     - medium
+     - Fixed in the design: phi is copied from the configured quantum into its own table at
+       activation, so later writes cannot reach a backlogged flow.
+     - ``quantum_backlog``
