@@ -292,6 +292,12 @@ Requests that meet
 Errors
 ------
 
+The intake repairs framing errors itself. The added stomp flit of a missing tail is a stored flit:
+it counts in ``flit_in``, its packet in ``pkt_in``, and both in the flow's count. A head that
+arrives while the rest of a discarded or cut packet is being dropped also counts as a missing tail,
+and no stomp flit is written because that packet has already ended in the buffer. Counters of
+discards count packets, except ``discard_headless``, which counts flits.
+
 .. list-table::
    :header-rows: 1
 
