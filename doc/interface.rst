@@ -348,16 +348,32 @@ discards count packets, except ``discard_headless``, which counts flits.
      - fatal: STATUS.FATAL_ACCOUNTING set, logged, interrupt
      - yes
 
-Quarantine takes a flow out of scheduling only. After a double-bit error on a read for
-transmission, the damaged packet is ended with a stomp on its last flit already in the read
-pipeline and its remaining flits are freed without being sent. The flow then gets a fresh quantum
-(C = phi, EC = RC) and returns to the lists with the rest of its queue intact. Its arrivals are
-accepted throughout. A flowtab parity error gives the flow a fresh quantum in the same way and
-loses no packet. This is not built yet.
+Stomped packets. A packet that the port ends early is ended on the link by a flit with ``tail``
+and ``stomp`` set, and its flits that have not left are freed without being sent. Its flow is
+charged for the flits it sent, the ending flit included, except after a double-bit error.
 
-When a stomp closes a packet that is still open at intake (a stall timeout on a cut-through
-packet), the flow's count first takes the flits stored so far, then loses the flits released. The
-later flits of that packet are discarded at intake and change no count. This is not built yet.
+* A poisoned flit (ingress parity error) is sent as the packet's last flit, with ``tail`` and
+  ``stomp`` set.
+* After a double-bit error on flit k of a packet, the packet ends with flit k, or with flit k+1 when
+  that flit was read in the cycle after flit k. The last flit has ``tail`` and ``stomp`` set. The flow
+  is not charged. It gets a fresh quantum (C = phi, EC = RC) and returns to the lists with the rest
+  of its queue intact. This is the flow's quarantine: it takes the flow out of scheduling for the
+  one packet only, and its arrivals are accepted throughout. With CTRL.QUARANTINE_HOLD set the flow
+  instead stays out of scheduling until software writes its number to QUARANTINE_RELEASE.
+* A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
+  loses no packet.
+* Stall timeout. When the packet in service has a credit and a window slot but its next flit has
+  not arrived for ``STALL_LIMIT`` consecutive cycles (0 disables the watchdog), a flit of zero data
+  with the packet's flow and ``tail`` and ``stomp`` set ends it, and the rest of that packet is
+  discarded at intake. A stall caused by missing credits or a full window never fires the
+  watchdog, so a blocked link holds the packet. Counted ``stall_timeout``, logged.
+* When a stomp closes a packet that is still open at intake, the flow's count first takes the
+  flits stored so far, then loses the flits released. The later flits of that packet are discarded
+  at intake and change no count.
+
+The stall watchdog, the end of a packet at its poisoned or double-bit flit, the freeing of the rest
+and the quarantine hold are not built yet. Today a poisoned or double-bit flit is sent with
+``stomp`` set and the rest of its packet is sent as well.
 
 Registers
 ---------
