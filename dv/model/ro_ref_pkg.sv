@@ -410,6 +410,7 @@ package ro_ref_pkg;
     int reset_hold;
     int resets;
     int reset_cycle;
+    int repair_cycle;
 
     // crossbar
     bit previous_valid;
@@ -508,6 +509,7 @@ package ro_ref_pkg;
     function new();
       verbose = 0;
       now = 0;
+      repair_cycle = -10;
       errors = 0;
       warnings = 0;
       resets = 0;
@@ -754,6 +756,7 @@ package ro_ref_pkg;
           count_event(CNT_MISSING_TAIL, now);
           store_flit(open_packet, closing);
           added_tail = 1;
+          repair_cycle = now;
         end else if (discard_rest) begin
           note(1, "head ends the discard of the previous packet, missing tail may be counted");
           counter_high[CNT_MISSING_TAIL]++;
@@ -857,6 +860,8 @@ package ro_ref_pkg;
     function void check_ready(tm_sample_t s);
       int used;
       if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
+      // the intake writes the added stomp flit in the cycle after the new head
+      if (now == repair_cycle + 1) return;
       if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2)
         fail($sformatf("xbar_ready low while %s is open", open_packet.describe()));
       used = int'(stored_total - reads_until(now - CREDIT_LOOP));
