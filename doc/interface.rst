@@ -160,7 +160,9 @@ and the parity bit is 0).
 ``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
 when a packet is open, or when at least ``MAX_PKT_LEN`` entries are free once every transferred
 flit is stored. A head is therefore accepted only with room for the longest packet, and the flits
-of an open packet always find space. The one exception is a missing tail: ``xbar_ready`` is low in
+of an open packet always find space. An entry counts as free from the cycle after the read of its
+flit (the read is 3 cycles before the flit leaves on the link), so the decision for a flit
+transferred in cycle t counts the entries read up to cycle t-1. The one exception is a missing tail: ``xbar_ready`` is low in
 the cycle after the new head is transferred while the added stomp flit is written (see "Errors").
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
@@ -238,9 +240,10 @@ cycle the following steps are applied in order, each seeing the result of the on
    is the number of flits sent for the packet. If C <= 0 then k = 1 + floor(-C/phi), EC = RC + k
    and C = C + k x phi; otherwise EC = RC. If the flow has queued packets it is appended to list
    EC mod q and becomes QUEUED, else it becomes IDLE.
-3. New round. If the current list (RC mod q) is empty, RC advances to the next non-empty list in
-   the order RC+1, RC+2, .. RC+q-1, by as many rounds as lists passed. If every list is empty RC
-   stays.
+3. New round. If the current list (RC mod q) is empty and no packet is in service after step 2,
+   RC advances to the next non-empty list in the order RC+1, RC+2, .. RC+q-1, by as many rounds
+   as lists passed. If every list is empty RC stays. RC is held while a packet is in service
+   because its flow may still return to the current list when it is charged.
 4. Selection. If the read engine needs a packet and the current list is not empty, the flow at
    its head leaves the list, its oldest packet is taken and the flow becomes IN_SERVICE.
 
@@ -296,7 +299,9 @@ The intake repairs framing errors itself. The added stomp flit of a missing tail
 it counts in ``flit_in``, its packet in ``pkt_in``, and both in the flow's count. A head that
 arrives while the rest of a discarded or cut packet is being dropped also counts as a missing tail,
 and no stomp flit is written because that packet has already ended in the buffer. Counters of
-discards count packets, except ``discard_headless``, which counts flits.
+discards count packets, except ``discard_headless``, which counts flits. Parity is checked on
+stored flits only. Over-length is judged against the MAX_PKT_LEN register as it stands in the
+cycle each flit is stored, so the register should be written while no packet is open.
 
 .. list-table::
    :header-rows: 1
