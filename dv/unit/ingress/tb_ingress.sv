@@ -76,6 +76,12 @@ module tb_ingress;
 
   always #5 clk = ~clk;
 
+  // a hung handshake ends the run here rather than at the wall-clock limit
+  initial begin
+    repeat (200_000) @(posedge clk);
+    $fatal(1, "watchdog: no end of test after 200000 cycles");
+  end
+
   ro_ingress u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -644,6 +650,28 @@ module tb_ingress;
     check_count("flows off at the end", $countones(xbar_xoff), 0);
   endtask
 
+  // a read-out that leaves the count exactly at the cap keeps xoff high
+  task automatic test_cap_exact();
+    flow_t flow;
+    flow = flow_of(1);
+    cfg.flow_cap = count_t'(CAP);
+    idle(NUM_FLOWS + 2);
+    send_packet(flow, 2);
+    send_packet(flow, CAP);
+    idle(0);
+    drain();
+    check_count("xoff above the cap", int'(xbar_xoff[flow]), 1);
+    release_packet();
+    repeat (3) begin
+      check_count("xoff with the count at the cap", int'(xbar_xoff[flow]), 1);
+      @(negedge clk);
+    end
+    release_all();
+    cfg.flow_cap = count_t'(BUF_FLITS);
+    idle(NUM_FLOWS + 2);
+    check_count("flows off after the cap test", $countones(xbar_xoff), 0);
+  endtask
+
   initial begin
     clk = 1'b0;
     errors = 0;
@@ -690,6 +718,8 @@ module tb_ingress;
     test_backpressure();
     $display("%0t: cap_sweep", $time);
     test_cap_sweep();
+    $display("%0t: cap_exact", $time);
+    test_cap_exact();
 
     check_count("flit_in events", count_flit_in, write_total);
     check_count("free entries at the end", int'(fbuf_free_count), BUF_FLITS);

@@ -219,6 +219,12 @@ module tb_sched;
     forever #HalfPeriod clk = ~clk;
   end
 
+  // a full-size run takes about 480,000 cycles, so this only ends a hung or flooded run
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "watchdog: no end of test after 2000000 cycles");
+  end
+
   function automatic void fail(string message);
     errors++;
     if (errors <= MaxErrorsShown) begin
