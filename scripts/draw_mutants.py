@@ -19,6 +19,7 @@ adds rows on lines not drawn before.
 """
 
 import argparse
+import glob
 import hashlib
 import os
 import random
@@ -192,7 +193,6 @@ def scan_file(path):
 
 
 def unit_files(root):
-    import glob
     files = {}
     for unit, patterns in UNITS.items():
         found = []
@@ -257,7 +257,8 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="runoff-tm mutants")
-    parser.add_argument("--count", type=int, default=30, help="rows to add, half of them control")
+    parser.add_argument("--control", type=int, default=15, help="control rows to add")
+    parser.add_argument("--data", type=int, default=15, help="datapath rows to add")
     parser.add_argument("--add", action="store_true", help="draw again into a table that has rows")
     args = parser.parse_args()
 
@@ -278,8 +279,10 @@ def main():
 
     picks = []
     with tempfile.TemporaryDirectory() as work:
-        for kind, total in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        for kind, total in (("control", args.control), ("data", args.data)):
             weights = {unit: sizes[unit] for unit in files if pools.get((unit, kind))}
+            if total == 0:
+                continue
             quota = shares(total, weights)
             spill = 0
             for unit in sorted(quota, key=lambda unit: -sizes[unit]):
@@ -312,7 +315,8 @@ def main():
         new_rows.append(dict(id="", unit=unit, file=path, line=str(number), **{"class": kind},
                              old=old_text, new=mutated, test=test, retest="-", status="drawn"))
 
-    for index, row in enumerate(new_rows, len(rows) + 1):
+    last = max((int(row["id"][1:]) for row in rows), default=0)
+    for index, row in enumerate(new_rows, last + 1):
         row["id"] = f"m{index:02d}"
 
     os.makedirs(os.path.dirname(table), exist_ok=True)
