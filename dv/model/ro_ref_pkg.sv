@@ -1347,7 +1347,8 @@ package ro_ref_pkg;
       int flows[$];
 
       if (cycle <= reset_cycle + RESET_HOLD + TAIL_READ_LEAD) return;
-      if (cycle >= cap_write_cycle && cycle <= cap_write_cycle + NUM_FLOWS + 4) return;
+      // checks run 3 cycles late, so a cap write also hides the cycles just before it
+      if (cycle >= cap_write_cycle - 4 && cycle <= cap_write_cycle + NUM_FLOWS + 4) return;
       foreach (xoff_history[k]) begin
         if (xoff_history[k].cycle == cycle) begin
           vector = xoff_history[k].xoff;
