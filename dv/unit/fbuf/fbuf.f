@@ -1,4 +1,6 @@
 rtl/ro_pkg.sv
+rtl/mem/model/fakeram7_256x256.sv
+rtl/mem/model/fakeram7_256x32.sv
 rtl/mem/ro_ram_sp.sv
 rtl/common/ro_secded_pkg.sv
 rtl/common/ro_secded_enc.sv

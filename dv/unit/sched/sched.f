@@ -1,4 +1,5 @@
 rtl/ro_pkg.sv
+rtl/mem/model/fakeregfile_128x64.sv
 rtl/mem/ro_ram_1r1w.sv
 rtl/ro_alist.sv
 rtl/ro_flowtab.sv
