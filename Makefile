@@ -10,11 +10,11 @@ SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator unit elab clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 
@@ -50,6 +50,11 @@ test-verilator:
 
 elab:
 	$(ELAB_RUN) -f $(RTL_F)
+
+# deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test
+mutants:
+	python3 scripts/run_mutants.py --run '$(SIM_RUN)' --define-prefix '$(SIM_DEFINE_PREFIX)' \
+	  --jobs $(JOBS) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
