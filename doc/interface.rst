@@ -189,8 +189,16 @@ packet's flow, ``head`` is set on the first and ``tail`` on the last. A packet e
 has ``tail`` and ``stomp`` set on its last flit, and the receiver discards the whole packet.
 When ``link_valid`` is low the other fields are zero.
 
-Sequence numbers. The first flit after reset has ``seq`` 0 and each further flit the next number
-modulo 2^``SEQ_W``.
+The link layer is go-back-N. The port keeps a copy of every flit that it has sent and that the
+receiver has not acknowledged, and resends them in order from a sequence number given by a NAK or
+by the replay timer. Flits read from the buffer for their first transmission are called new flits
+below, and resent ones replayed flits.
+
+Sequence numbers. The first new flit after reset has ``seq`` 0 and each further new flit the next
+number modulo 2^``SEQ_W``. A replayed flit is identical to its first transmission (``data``,
+``flow``, ``head``, ``tail``, ``stomp``, ``seq`` and ``crc``), apart from the damaged copy described
+under "Replay". Serial order is used for every
+comparison of sequence numbers, and 2^``SEQ_W`` is at least twice ``REPLAY_DEPTH`` at both sizes.
 
 CRC. ``crc`` is a 32-bit CRC with polynomial 0x1EDC6F41 and initial value 0xFFFFFFFF, without
 reflection and without a final inversion. The message is the concatenation
@@ -198,25 +206,146 @@ reflection and without a final inversion. The message is the concatenation
 without its ``crc`` field, taken from its most significant bit. For each message bit b the register
 is updated as: feedback = crc[31] XOR b, crc = (crc << 1) XOR (feedback ? 0x1EDC6F41 : 0).
 
-Credits. The port holds ``LINK_CREDITS`` credits after reset. Each flit put on the link uses one,
-and ``link_credit_return`` returns 0 to 3 in a cycle. A credit returned in cycle t can be used by a
-flit that leaves in cycle t+5 at the latest. The partner never holds more than ``LINK_CREDITS`` credits'
-worth of flits, so the returns never bring the count above ``LINK_CREDITS``.
+Credits. The port holds ``LINK_CREDITS`` credits after reset. Every flit put on the link, new or
+replayed, uses one, and ``link_credit_return`` returns 0 to 3 in a cycle. A credit returned in
+cycle t can be used by a flit that leaves in cycle t+5 at the latest. The partner never holds more
+than ``LINK_CREDITS`` credits' worth of flits, so the returns never bring the count above
+``LINK_CREDITS``.
 
-Acknowledges. ``check`` is a CRC-8 with polynomial 0x07, initial value 0, no reflection and no final
-inversion, over {``nak``, ``seq``} from its most significant bit. An acknowledge with a wrong
-``check`` is dropped and counted (``ack_damaged``). An ACK (``nak`` = 0) for sequence number s
-acknowledges every flit up to and including s if s is outstanding, that is between the oldest
-unacknowledged flit and the last flit sent in serial order; any other ACK is ignored. At most
-``REPLAY_DEPTH`` flits are unacknowledged. A flit acknowledged in cycle t frees its slot for a flit
-that leaves in cycle t+5 at the latest. A NAK is counted (``nak``); the go-back-N replay that it starts is not
-built yet (see "Errors").
+Window. At most ``REPLAY_DEPTH`` flits are unacknowledged, counting the flits already read from
+the buffer that have not reached the link yet. A flit acknowledged in cycle t frees its slot for a
+flit that leaves in cycle t+5 at the latest.
 
 Latency. A head transferred in cycle t at an idle port (no packet in service, nothing queued,
 credits and window available) is on the link in cycle t+6. After the first flit of a packet, a flit
-leaves in every cycle while the flit has arrived, credits and window are available and no bank
-conflict delays the read. A flit of an open packet transferred in cycle t can leave in cycle t+5 at
-the earliest (cut-through).
+leaves in every cycle while the flit has arrived, credits and window are available, no replay runs
+and no bank conflict delays the read. A flit of an open packet transferred in cycle t can leave in
+cycle t+5 at the earliest (cut-through).
+
+Acknowledges
+~~~~~~~~~~~~
+
+``check`` is a CRC-8 with polynomial 0x07, initial value 0, no reflection and no final inversion,
+over {``nak``, ``seq``} from its most significant bit. An acknowledge with a wrong ``check`` is
+dropped, counted (``ack_damaged``) and logged. The others are taken as follows, where the oldest
+unacknowledged flit is o and the next new flit will get n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Acknowledge
+     - Accepted when
+     - Effect
+   * - ACK s (``nak`` = 0)
+     - s lies in o .. n-1
+     - every flit up to and including s is acknowledged
+   * - NAK s (``nak`` = 1)
+     - s lies in o .. n
+     - every flit before s is acknowledged, and a replay from s starts unless s = n
+
+Any other acknowledge is ignored. An ACK of o-1 repeats the last one and is expected. Every NAK
+with a correct ``check`` is counted (``nak``) and logged (type 11, ``seq`` in the information
+field), accepted or not.
+
+Replay
+~~~~~~
+
+A replay starts in the cycle t in which a NAK is accepted or the replay timer expires. From cycle
+t+1 no new flit is read from the buffer until the replay ends. Up to two new flits that were read
+before t+1 still leave, with the next sequence numbers, and then the flits from the replay's
+sequence number up to n-1 are resent in order. The first replayed flit leaves in cycle t+6 at the
+latest while a credit is available. A replayed flit waits for a credit like a new one, so a replay
+with no credits pauses and resumes as credits return. The window does not limit a replay, because
+every flit it resends already holds a slot. New flits follow the last replayed flit without a gap
+when credits and window allow.
+
+The replay timer counts the cycles in which at least one flit that has been on the link is
+unacknowledged, no replay runs and no acknowledge is accepted. It restarts from 0 in every other
+cycle. A replay from o starts in the cycle in which the timer has reached ``REPLAY_TIMEOUT``, and it
+is counted (``replay_timeout``) and logged (type 12, o in the information field). A
+``REPLAY_TIMEOUT`` of 0 turns the timer off. The timeout should exceed the round trip of 48 cycles
+plus the receiver's longest ACK delay, because a shorter one resends flits that are still being
+acknowledged. That costs link cycles only.
+
+Every replay start is counted (``replay``). A replay that starts from the same sequence number as
+the previous replay, with no ACK accepted in between, is a repeat, whether a NAK or the timer
+started it. When more than ``NAK_LIMIT`` replays in a row start from one sequence number, the link
+is declared broken: that replay does not start, the error is logged (type 13 with the sequence
+number) and the port sends nothing after the flits already read until it is reset. STATUS does not
+show this state yet. With a ``NAK_LIMIT`` of 0 the first replay is
+already fatal. Timer-started replays count because the receiver sends only one NAK for a sequence
+number (see below), so a copy that arrives damaged every time is NAKed once and then resent by the
+timer.
+
+The copies are held with SECDED check bits over the data and over ``flow``, ``head``, ``tail`` and
+``stomp``. A single-bit error in a copy is corrected when it is resent. A copy with an uncorrectable
+error is resent with its ``crc`` inverted, so the receiver discards it and the repeat limit ends the
+link rather than deliver corrupt data.
+
+Replayed flits are counted in ``flit_sent``, ``pkt_sent`` and ``stomp_sent`` like new ones.
+
+Receiver
+~~~~~~~~
+
+The link partner must follow these rules, which the go-back-N models were checked with. The
+receiver keeps the sequence number e that it expects next, 0 after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit received
+     - Receiver action
+   * - good ``crc`` and ``seq`` = e
+     - accepted, e advances, an ACK of e-1 becomes due
+   * - bad ``crc``
+     - discarded, NAK e unless a NAK for e is pending
+   * - good ``crc``, ``seq`` in e+1 .. e+``REPLAY_DEPTH``-1 (a gap)
+     - discarded, NAK e unless a NAK for e is pending
+   * - good ``crc``, ``seq`` in e-``REPLAY_DEPTH`` .. e-1 (a copy)
+     - discarded, an ACK of e-1 becomes due again
+
+No other ``seq`` can arrive with a good ``crc``.
+
+A NAK for e is pending from the cycle it is sent until the flit e is accepted, so one damaged
+flit and the flits behind it give a single NAK. An ACK that is due may be merged with later ones
+into one ACK of the last accepted flit, but it must be sent within a bounded delay. A receiver that
+did not answer a copy with an ACK would leave the port replaying for ever after the last ACK of a
+transfer is lost. Acknowledges reach the port in the order they were sent.
+
+The receiver returns one credit for every cycle with ``link_valid`` high, whether it accepts,
+discards or cannot decode the flit. A flit that disappears without a trace would take its credit
+with it, and the link layer has no means to recover a lost credit, so the physical layer must
+deliver every flit slot, damaged or not.
+
+Requests that meet on the link
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle, or in one replay
+     - Outcome
+   * - accepted acknowledge and timer expiry
+     - the acknowledge is taken, the timer restarts and no timer replay starts
+   * - NAK while up to two new flits are being read
+     - those flits leave first with the next sequence numbers, then the replay
+   * - NAK s during a replay
+     - the replay restarts from s; replayed flits already read (up to two) still leave
+   * - ACK or NAK that acknowledges the flit that the replay would resend next
+     - the replay moves on to o and ends if nothing is left; replayed flits already read still
+       leave, so a flit can leave after one with a higher ``seq`` that is acknowledged
+   * - NAK n during a replay
+     - everything is acknowledged and the replay ends
+   * - window full when a replay starts
+     - the replay resends the whole window; new flits wait for the replay to end and for a slot
+   * - credits exhausted during a replay
+     - the replay pauses and the timer stays stopped
+   * - acknowledge, credit return and read in one cycle
+     - all three take effect
+
+On the link this gives the following order rule. Every flit carries either the sequence number
+after that of the previous flit, a sequence number up to ``REPLAY_DEPTH`` behind it (a replay
+start), or one ahead of it over acknowledged flits only.
 
 Scheduling
 ----------

@@ -91,3 +91,129 @@ packet at the scheduler while it was idle until the tail of its last waiting pac
 the link. For each pair the model keeps the running minimum of W_i/phi_i - W_j/phi_j since the
 start of the current backlogged period of j, so the bound is found in one pass. Pairs can be
 restricted to a list of flows to keep long runs cheap.
+
+Protocol models
+---------------
+
+The go-back-N rules of the link were model-checked in Murphi before the replay logic was written.
+``make model`` generates each model with Rumur, compiles it with ``-O2 -mcx16`` and runs it. The
+run is outside CI, and a model that runs for more than five minutes fails. Fields that hold no
+value in a state (empty channel slots, released copies, idle pipeline stages) are undefined, so a
+read of one is an error and equal states are not told apart by stale contents.
+
+``link_messages.m`` models the messages. A sender and a receiver exchange flits with a sequence
+number and a CRC status over a channel that keeps order, acknowledges come back over a second one,
+and credits return on a third path. The sender has a window of 2 and 2 credits, sequence numbers
+are taken modulo 4 and 6 flits are sent, so the numbers wrap. Up to 3 faults are injected in any
+order and place: a damaged or lost flit, a damaged or lost acknowledge, or a premature timer
+expiry. Independent of that budget, one copy in the replay buffer can break for good, so that
+every resend of it is damaged. An acknowledge that the sender cannot expect in its state (an ACK
+or NAK outside the window) fails an assertion, and so does a flit that the receiver accepts out of
+order.
+
+``egress_pipeline.m`` models ``ro_egress`` cycle by cycle at the proof size (``REPLAY_DEPTH`` 4,
+``LINK_CREDITS`` 4) with sequence numbers modulo 8. Each step is one clock edge, and its inputs
+(a read by the buffer, credits returned, a damaged link flit, a lost or damaged acknowledge, a
+broken replay copy) are chosen freely within a budget of 3 faults. It holds the registers of the
+unit: credits, window, next and oldest sequence numbers, the two pipeline stages of both read
+paths, the replay RAM, the replay pointer, the timer (expiring after 4 cycles) and the repeat count.
+The only stall is the wait for the buffer's pipeline to empty before the first replay read, and
+there is no bypass. The receiver follows the rules of the specification and answers in the cycle
+after it sees a flit.
+
+Both models check the following properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Form
+   * - the receiver accepts every flit once, in order, with the data it was sent with
+     - assertion
+   * - no acknowledge arrives that the sender cannot expect
+     - assertion
+   * - credits are conserved (held, in flight, at the receiver or on their way back)
+     - invariant
+   * - at most the window is unacknowledged, and the replay pointer stays inside it
+     - invariant
+   * - the repeat limit is reached only with a broken replay copy
+     - invariant
+   * - from every state, all flits can still be delivered and acknowledged, or the link is
+       declared broken (this covers deadlock and endless replay)
+     - liveness
+   * - one RAM access and one flit in s5 per cycle, every link flit with its own data, and the
+       order rule of the link (pipeline model only)
+     - assertion
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``link_messages``
+     - 278,039
+     - 1,069,523
+     - 3 s
+     - no error
+   * - ``egress_pipeline``
+     - 398,010
+     - 2,794,910
+     - 37 s
+     - no error
+
+The times are wall-clock times with 8 threads.
+
+The models leave out the packet content above the link layer, the CRC arithmetic (a flit is good
+or damaged), the buffer's stalls and bank conflicts (a read is issued or not), resets, and
+acknowledge delays beyond the channel depth of the message model and the single cycle of the
+pipeline model. Timer values other than "after the round trip" and "any time" are not
+explored, and neither are windows larger than 4.
+
+Findings
+~~~~~~~~
+
+Each finding below was a counterexample of an earlier version of a model or of a variant that
+breaks one rule. The rule that removes it is in the specification's "Link interface" section, and
+each has a directed test in the egress unit testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Rule taken
+     - Directed test
+   * - An early timer replay starts from flit 0 and the ACK of flit 0 arrives during it. The replay
+       then resends a copy that was already released.
+     - An acknowledge that covers the next flit of a replay moves the replay to the oldest
+       unacknowledged flit.
+     - ``ack_during_replay``
+   * - The last ACK of a transfer is lost and the receiver discards the resent copies silently.
+       The port replays for ever.
+     - The receiver answers a copy with an ACK.
+     - ``lost_last_ack``
+   * - A flit is lost together with its credit. Credits are no longer conserved, and the link
+       stops after ``LINK_CREDITS`` such losses.
+     - The receiver returns a credit for every flit slot, and the physical layer delivers every
+       slot.
+     - receiver model rule
+   * - The receiver NAKs every discarded flit. One damaged flit and the flit behind it give two
+       NAKs of one sequence number, and a limit of 1 is reached with a single fault.
+     - One NAK per expected sequence number until that flit is accepted.
+     - ``nak_once``
+   * - With one NAK per sequence number, a copy that is damaged on every resend is NAKed once and
+       then resent by the timer for ever when only NAKs count toward the limit.
+     - Replays from one sequence number count toward ``NAK_LIMIT`` whether a NAK or the timer
+       started them.
+     - ``nak_limit``
+   * - A timer replay runs while the receiver already holds every flit (two ACKs lost). A resent
+       copy is damaged, and the NAK of n leaves the replay pointer behind the oldest flit.
+     - The same as the first row, for a NAK as well as an ACK.
+     - ``nak_next_during_replay``
+   * - An ACK ends a replay while one replayed flit is already read. That flit leaves, and the
+       next new flit follows it with a number more than one higher.
+     - Flits already read always leave. The order rule of the link allows a step forward over
+       acknowledged flits.
+     - ``ack_ends_replay``
