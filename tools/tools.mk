@@ -18,3 +18,7 @@ ELAB_RUN = $(ELAB_TOOL) lint --top ro_tm --rules chip --no-latches --clock clk -
 tool-versions:
 	@$(SIM_TOOL) --version
 	@$(ELAB_TOOL) --version
+
+# full-size synthesis at the slow corner
+SYNTH_TOOL := gatesyn
+SYNTH_RUN = $(SYNTH_TOOL) tools/synth.tcl
