@@ -10,7 +10,7 @@ SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth clean
 
 all: ci
 
@@ -55,6 +55,12 @@ elab:
 mutants:
 	python3 scripts/run_mutants.py --run '$(SIM_RUN)' --define-prefix '$(SIM_DEFINE_PREFIX)' \
 	  --jobs $(JOBS) --work $(BUILD)/mutants
+
+# full-size synthesis at the slow corner, netlist and reports in $(BUILD)/synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) $(BUILD)/synth >$(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/unit_summary.txt
 
 clean:
 	rm -rf $(BUILD)
