@@ -23,6 +23,10 @@ module ro_tm_tb;
   // a flit transferred in t may leave in t + 5, one more cycle and two idle cycles for bank conflicts
   localparam longint ArrivalSlack = 6;
   localparam int StallTolerance = 2;
+  localparam real UtilizationTarget = 0.99;
+  // the scheduler sees a head 2 cycles after its transfer and reads 3 cycles ahead of the link,
+  // so a link-side GRFB may exceed the theorem by the flits of these 5 cycles
+  localparam int GrfbPipelineFlits = 5;
 
   typedef longint unsigned cycle_t;
   // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
@@ -203,6 +207,10 @@ module ro_tm_tb;
   longint acked_usable;
   int link_idle_run;
 
+  // utilization sweep
+  real utilization_worst;
+  string utilization_worst_shape;
+
   // register interface
   int apb_access_cycles;
   bit writer_stop;
@@ -222,6 +230,7 @@ module ro_tm_tb;
   endfunction
 
   function automatic void end_test();
+    $display("cycles simulated: %0d", cycle);
     model.final_report();
     errors += int'(model.error_count());
     if (errors == 0) begin
@@ -1891,43 +1900,75 @@ module ro_tm_tb;
   endtask
 
   // the link is held until the buffer is full, then measured while the crossbar keeps it full
-  task automatic measure_utilization(string shape, int flows, int first_flow, int packets,
-                                     int min_length, int max_length_setting);
-    longint start_cycle = -1;
-    longint start_flits;
+  task automatic measure_utilization(int flows, int min_length, int max_length_setting,
+                                     string length_name, longint window);
+    string shape = $sformatf("flows%0d_len%s", flows, length_name);
+    longint release_cycle = -1;
+    int cycles_before = 0;
+    int busy_before = 0;
+    int counted;
     real utilization;
+    int next_flow = 0;
+    string only;
+    if ($value$plusargs("UTIL_SHAPE=%s", only) && only != shape) return;
     rx_credit_delay = 1;
     rx_ack_interval = 1;
     xbar_gap_percent = 0;
     rx_hold = 1'b1;
-    for (int i = 0; i < packets; i++) begin
-      send(first_flow + (i % flows), random_range(min_length, max_length_setting));
-      while (xbar_pending.size() > 48) begin
-        @(posedge clk);
-        if (rx_hold && xbar_valid && !xbar_ready) begin
-          // credits come back from the release on, so the window opens a little later
-          rx_hold = 1'b0;
-          wait_cycles(16);
-          start_cycle = cycle;
-          start_flits = link_flits;
-        end
+
+    while (release_cycle < 0 || cycle < release_cycle + window) begin
+      if (xbar_pending.size() < 32) begin
+        send(next_flow, random_range(min_length, max_length_setting));
+        next_flow = (next_flow + 1) % flows;
+        continue;
+      end
+      @(posedge clk);
+      if (rx_hold && xbar_valid && !xbar_ready) begin
+        rx_hold = 1'b0;
+        release_cycle = cycle;
+        cycles_before = model.util_cycles;
+        busy_before = model.util_busy;
       end
     end
-    if (start_cycle < 0) tb_error($sformatf("%s: the buffer never filled", shape));
-    else begin
-      utilization = real'(link_flits - start_flits) / real'(cycle - start_cycle);
-      $display("MEASURE utilization %0.4f shape %s", utilization, shape);
+
+    // cycles with a waiting flit, a credit and a replay slot, as the reference model counts them
+    counted = model.util_cycles - cycles_before;
+    utilization = real'(model.util_busy - busy_before) / real'((counted > 0) ? counted : 1);
+    $display("MEASURE utilization %0.4f shape %s", utilization, shape);
+    // four credits cannot cover the return loop, so the proof size link is never saturated
+    if (longint'(LINK_CREDITS) > 2 * ReturnLatency && longint'(counted) < window / 2)
+      tb_error($sformatf("%s: only %0d of %0d cycles counted as saturated", shape, counted, window
+               ));
+    if (utilization < UtilizationTarget)
+      tb_error($sformatf("%s: utilization %0.4f below %0.2f", shape, utilization, UtilizationTarget
+               ));
+    if (utilization < utilization_worst) begin
+      utilization_worst = utilization;
+      utilization_worst_shape = shape;
     end
-    rx_hold = 1'b0;
+
+    xbar_pending.delete();
+    for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
     wait_drain();
   endtask
 
-  task automatic test_utilization();
-    measure_utilization("one_flow_1flit", 1, 1, 2000, 1, 1);
-    measure_utilization("all_flows_1flit", NUM_FLOWS, 0,
-                        2 * NUM_FLOWS > 2000 ? 2 * NUM_FLOWS : 2000, 1, 1);
-    measure_utilization("mixed_1_to_L", 16 < NUM_FLOWS ? 16 : NUM_FLOWS, 0, 400, 1, MAX_PKT_LEN);
-    $display("reference model utilization %0.4f", model.utilization());
+  task automatic test_utilization(longint window);
+    int flow_counts[$] = '{1, 2, 8, 64, 512};
+    int last_flows = 0;
+    utilization_worst = 1.0;
+    utilization_worst_shape = "none";
+    foreach (flow_counts[i]) begin
+      int flows = (flow_counts[i] < NUM_FLOWS) ? flow_counts[i] : NUM_FLOWS;
+      if (flows == last_flows) continue;
+      last_flows = flows;
+      measure_utilization(flows, 1, 1, "1", window);
+      measure_utilization(flows, max_length(2), max_length(3), $sformatf(
+                          "%0dto%0d", max_length(2), max_length(3)), window);
+      measure_utilization(flows, 1, MAX_PKT_LEN, $sformatf("1to%0d", MAX_PKT_LEN), window);
+      measure_utilization(flows, MAX_PKT_LEN, MAX_PKT_LEN, $sformatf("%0d", MAX_PKT_LEN), window);
+    end
+    $display("MEASURE utilization_worst %0.4f shape %s", utilization_worst,
+             utilization_worst_shape);
     check_counters();
   endtask
 
@@ -1935,14 +1976,53 @@ module ro_tm_tb;
     return clamp_quantum(19);
   endfunction
 
+  // the paper's Fairness Theorem, F (1 + (L_i - 1) / phi_i + (L_j - 1) / phi_j), worst pair
+  function automatic real grfb_theorem(int quanta[$], int longest);
+    int  total = 0;
+    real worst = 0.0;
+    real bound;
+    foreach (quanta[k]) total += quanta[k];
+    foreach (quanta[i]) begin
+      foreach (quanta[j]) begin
+        if (i == j) continue;
+        bound = real'(total) * (1.0 + real'(longest - 1) / real'(quanta[i]) +
+                                real'(longest - 1) / real'(quanta[j]));
+        if (bound > worst) worst = bound;
+      end
+    end
+    return worst;
+  endfunction
+
+  function automatic void report_grfb(string load, int quanta[$], int longest);
+    int  total = 0;
+    int  smallest = QUANTUM_MAX;
+    real theorem = grfb_theorem(quanta, longest);
+    real limit;
+    foreach (quanta[k]) begin
+      total += quanta[k];
+      if (quanta[k] < smallest) smallest = quanta[k];
+    end
+    limit = theorem + real'(GrfbPipelineFlits * total) / real'(smallest);
+    $display("MEASURE grfb %0.1f bound %0d theorem %0.0f load %s", grfb_worst,
+             2 * total + 2 * longest, theorem, load);
+    $display("reference model grfb %0.1f", model.grfb_max_all());
+    // the target 2F + 2L is known to be missed, the theorem bound must hold
+    if (grfb_worst > limit)
+      tb_error($sformatf(
+               "GRFB %0.1f above the Fairness Theorem bound %0.1f and the pipeline %0.1f",
+               grfb_worst,
+               theorem,
+               limit - theorem
+               ));
+  endfunction
+
   // the reference paper's load, every flow kept backlogged
-  task automatic test_fairness();
+  task automatic test_fairness(int rounds);
     int flows[$];
     int quanta[$];
     int quantum_high = clamp_quantum(9 * quantum_low());
     int count = (NUM_FLOWS >= 21) ? 20 : NUM_FLOWS - 1;
     int total = 0;
-    int rounds = 50;
     longint end_cycle;
     void'($value$plusargs("ROUNDS=%d", rounds));
     for (int i = 1; i <= count; i++) begin
@@ -1974,8 +2054,7 @@ module ro_tm_tb;
     xbar_pending.delete();
     foreach (flows[i]) xbar_flow_pending[flows[i]] = 0;
     wait_drain();
-    $display("MEASURE grfb %0.1f bound %0d load section5", grfb_worst, 2 * total + 2 * MAX_PKT_LEN);
-    $display("reference model grfb %0.1f", model.grfb_max_all());
+    report_grfb("section5", quanta, MAX_PKT_LEN);
     check_counters();
   endtask
 
@@ -2011,9 +2090,7 @@ module ro_tm_tb;
       end
     end
     wait_drain();
-    $display("MEASURE grfb %0.1f bound %0d load err_counterexample", grfb_worst,
-             2 * 2 * quantum_low() + 2 * longest);
-    $display("reference model grfb %0.1f", model.grfb_max_all());
+    report_grfb("err_counterexample", quanta, longest);
     reg_write(RegFlowCap, BUF_FLITS);
     check_counters();
   endtask
@@ -2159,13 +2236,21 @@ module ro_tm_tb;
         cycle_limit = 20_000;
         test_reset_first();
       end
-      "utilization": begin
-        cycle_limit = 200_000;
-        test_utilization();
+      "utilization", "utilization_long": begin
+        longint window;
+        window = (test_name == "utilization") ? 2_000 : 100_000;
+        void'($value$plusargs("UTIL_CYCLES=%d", window));
+        // fill and drain of a full buffer take a few thousand cycles per shape
+        cycle_limit = 20 * (window + 6_000);
+        test_utilization(window);
       end
       "fairness": begin
         cycle_limit = 100_000_000;
-        test_fairness();
+        test_fairness(50);
+      end
+      "fairness_long": begin
+        cycle_limit = 100_000_000;
+        test_fairness(2_000);
       end
       "fairness_err": begin
         cycle_limit = 100_000;
