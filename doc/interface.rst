@@ -245,7 +245,8 @@ unacknowledged flit is o and the next new flit will get n.
 
 Any other acknowledge is ignored. An ACK of o-1 repeats the last one and is expected. Every NAK
 with a correct ``check`` is counted (``nak``) and logged (type 11, ``seq`` in the information
-field), accepted or not.
+field), accepted or not. The port logs at most one link error a cycle, in the order NAK limit,
+NAK, timer expiry, damaged acknowledge, and an event that loses this choice is only counted.
 
 Replay
 ~~~~~~
@@ -278,9 +279,10 @@ number (see below), so a copy that arrives damaged every time is NAKed once and 
 timer.
 
 The copies are held with SECDED check bits over the data and over ``flow``, ``head``, ``tail`` and
-``stomp``. A single-bit error in a copy is corrected when it is resent. A copy with an uncorrectable
-error is resent with its ``crc`` inverted, so the receiver discards it and the repeat limit ends the
-link rather than deliver corrupt data.
+``stomp``. A single-bit error in a copy is corrected when it is resent and counted
+(``ecc_corrected``). A copy with an uncorrectable error is counted (``ecc_uncorrectable``) and
+resent with its ``crc`` inverted, so the receiver discards it and the repeat limit ends the link
+rather than deliver corrupt data. Neither is logged.
 
 Replayed flits are counted in ``flit_sent``, ``pkt_sent`` and ``stomp_sent`` like new ones.
 

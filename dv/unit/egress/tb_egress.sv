@@ -122,16 +122,19 @@ module tb_egress;
 
   // buffer model, fixed two cycles from read issue to s5
   bit source_enable;
+  int source_limit;
   int issue_percent;
   int issued_count;
   buf_flit_t flit_s4;
   logic flit_valid_s4;
   buf_flit_t issued_flit;
   buf_flit_t expected_flits[$];
+  buf_flit_t issued_flits[$];
 
   always @(negedge clk) begin
     fbuf_egr_read_issue_s3 <= 1'b0;
-    if (rst_n && source_enable && egr_fbuf_read_ok && (int'($urandom_range(
+    if (rst_n && source_enable && egr_fbuf_read_ok && issued_count < source_limit
+        && (int'($urandom_range(
             99
         )) < issue_percent)) begin
       fbuf_egr_read_issue_s3 <= 1'b1;
@@ -155,6 +158,7 @@ module tb_egress;
         issued_flit.stomp = $urandom_range(7) == 0;
         flit_s4 <= issued_flit;
         expected_flits.push_back(issued_flit);
+        issued_flits.push_back(issued_flit);
         issued_count <= issued_count + 1;
       end
       fbuf_egr_flit_valid_s5 <= flit_valid_s4;
@@ -162,50 +166,152 @@ module tb_egress;
     end
   end
 
-  // link partner
+  // link partner: a go-back-N receiver with credit return and an acknowledge path
+  typedef struct {
+    logic nak;
+    seq_t seq;
+    int   due;
+  } ack_entry_t;
+
+  int cycle_count;
   int received_count;
   int returned_count;
   int partner_held;
   bit return_enable;
+  int return_budget;
   int return_percent;
-  seq_t expected_seq;
   seq_t last_received_seq;
-  int flit_sent_count;
-  int pkt_sent_count;
-  int stomp_sent_count;
-  int nak_count;
-  int damaged_count;
+  seq_t frontier;
+  int copy_count;
+  int broken_count;
+  bit allow_broken;
   buf_flit_t expected_flit;
+  link_flit_t first_copy[int];
+  int arrivals[int];
+  int damage_mask[int];
+  int damage_plan[int];
+
+  bit receiver_auto;
+  seq_t receiver_expected;
+  int accepted_count;
+  bit nak_pending;
+  int ack_delay;
+  int nak_delay;
+  int last_due;
+  ack_entry_t ack_queue[$];
+  int lose_ack[int];
+  int damage_ack_count;
+  int first_copy_cycle;
+  int nak_cycle;
+  int advance_cycle;
+  int advance_at_copy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cycle_count <= 0;
+    end else begin
+      cycle_count <= cycle_count + 1;
+    end
+  end
+
+  function automatic bit same_content(input link_flit_t flit, input buf_flit_t expected);
+    return flit.data === expected.data && flit.flow === expected.flow && flit.head === expected.head
+        && flit.tail === expected.tail && flit.stomp === expected.stomp;
+  endfunction
+
+  function automatic void queue_ack(input logic nak, input seq_t seq, input int delay);
+    ack_entry_t entry;
+    entry.nak = nak;
+    entry.seq = seq;
+    entry.due = cycle_count + delay;
+    if (entry.due < last_due) entry.due = last_due;
+    last_due = entry.due;
+    ack_queue.push_back(entry);
+  endfunction
+
+  // new flits at the frontier, copies behind it
+  always @(posedge clk or negedge rst_n) begin
+    bit first_send;
+    bit damaged;
+    int distance;
+    if (!rst_n) begin
       received_count <= 0;
-      expected_seq   <= '0;
+      frontier <= '0;
+      copy_count <= 0;
+      broken_count <= 0;
+      first_copy_cycle <= -1;
     end else if (link_valid) begin
-      if (expected_flits.size() == 0) begin
-        $error("link flit with nothing issued");
-        errors++;
-      end else begin
-        expected_flit = expected_flits.pop_front();
-        if (link_flit.data !== expected_flit.data || link_flit.flow !== expected_flit.flow
-            || link_flit.head !== expected_flit.head || link_flit.tail !== expected_flit.tail
-            || link_flit.stomp !== expected_flit.stomp) begin
-          $error("link flit %0d differs from the issued flit", received_count);
+      first_send = link_flit.seq == frontier;
+      damaged = link_flit.crc !== serial_crc32({link_flit.data, link_flit.flow, link_flit.head, link_flit.tail, link_flit.stomp,
+           link_flit.seq});
+      if (first_send) begin
+        if (expected_flits.size() == 0) begin
+          $error("link flit with nothing issued");
+          errors++;
+        end else begin
+          expected_flit = expected_flits.pop_front();
+          if (!same_content(link_flit, expected_flit)) begin
+            $error("link flit %0d differs from the issued flit", received_count);
+            errors++;
+          end
+        end
+        if (damaged) begin
+          $error("crc %h wrong on seq %0d", link_flit.crc, link_flit.seq);
           errors++;
         end
+        first_copy[int'(link_flit.seq)] = link_flit;
+        arrivals[int'(link_flit.seq)]   = 0;
+        damage_mask.delete(int'(link_flit.seq));
+        if (damage_plan.exists(int'(link_flit.seq))) begin
+          damage_mask[int'(link_flit.seq)] = damage_plan[int'(link_flit.seq)];
+          damage_plan.delete(int'(link_flit.seq));
+        end
+        frontier <= frontier + seq_t'(1);
+      end else begin
+        if (!first_copy.exists(int'(link_flit.seq))) begin
+          $error("seq %0d resent before it was sent", link_flit.seq);
+          errors++;
+        end else if (damaged && allow_broken) begin
+          broken_count <= broken_count + 1;
+        end else if (link_flit !== first_copy[int'(link_flit.seq)]) begin
+          $error("resent seq %0d differs from its first transmission", link_flit.seq);
+          errors++;
+        end
+        if (first_copy_cycle < 0) begin
+          first_copy_cycle <= cycle_count;
+          advance_at_copy  <= advance_cycle;
+        end
+        copy_count <= copy_count + 1;
       end
-      if (link_flit.seq !== expected_seq) begin
-        $error("seq %0d, expected %0d", link_flit.seq, expected_seq);
-        errors++;
+
+      // receiver rules of the specification
+      if (damage_mask.exists(
+              int'(link_flit.seq)
+          ) && damage_mask[int'(link_flit.seq)][arrivals[int'(link_flit.seq)]]) begin
+        damaged = 1'b1;
       end
-      if (link_flit.crc !== serial_crc32(
-              {link_flit.data, link_flit.flow, link_flit.head,
-                                          link_flit.tail, link_flit.stomp, link_flit.seq}
-          )) begin
-        $error("crc %h wrong on seq %0d", link_flit.crc, link_flit.seq);
-        errors++;
+      arrivals[int'(link_flit.seq)]++;
+      distance = int'(seq_t'(link_flit.seq - receiver_expected));
+      if (damaged || (distance != 0 && distance < REPLAY_DEPTH)) begin
+        if (!nak_pending) begin
+          nak_pending = 1'b1;
+          if (receiver_auto) queue_ack(1'b1, receiver_expected, nak_delay);
+        end
+      end else if (distance == 0) begin
+        if (accepted_count >= issued_flits.size()) begin
+          $error("receiver accepted more flits than were issued");
+          errors++;
+        end else if (!same_content(link_flit, issued_flits[accepted_count])) begin
+          $error("receiver accepted seq %0d with the content of another flit", link_flit.seq);
+          errors++;
+        end
+        accepted_count++;
+        receiver_expected = receiver_expected + seq_t'(1);
+        nak_pending = 1'b0;
+        if (receiver_auto) queue_ack(1'b0, link_flit.seq, ack_delay);
+      end else if (receiver_auto) begin
+        queue_ack(1'b0, receiver_expected - seq_t'(1), ack_delay);
       end
-      expected_seq <= expected_seq + seq_t'(1);
       last_received_seq <= link_flit.seq;
       received_count <= received_count + 1;
     end
@@ -217,6 +323,8 @@ module tb_egress;
     if (rst_n && return_enable && (int'($urandom_range(99)) < return_percent)) begin
       amount = int'($urandom_range(3));
       if (amount > partner_held) amount = partner_held;
+      if (return_budget >= 0 && amount > return_budget) amount = return_budget;
+      if (return_budget >= 0) return_budget -= amount;
       link_credit_return <= CREDIT_RETURN_W'(unsigned'(amount));
     end
   end
@@ -231,7 +339,43 @@ module tb_egress;
 
   assign partner_held = received_count - returned_count;
 
+  // acknowledge path, in order, with losses and damage on request
+  always @(negedge clk) begin
+    ack_entry_t entry;
+    if (rst_n && receiver_auto) begin
+      ack_valid = 1'b0;
+      ack = '0;
+      if (ack_queue.size() != 0 && ack_queue[0].due <= cycle_count) begin
+        entry = ack_queue.pop_front();
+        if (!entry.nak && lose_ack.exists(int'(entry.seq)) && lose_ack[int'(entry.seq)] > 0) begin
+          lose_ack[int'(entry.seq)]--;
+        end else begin
+          ack_valid = 1'b1;
+          if (entry.nak) nak_cycle = cycle_count;
+          ack.nak   = entry.nak;
+          ack.seq   = entry.seq;
+          ack.check = serial_crc8(entry.nak, entry.seq);
+          if (damage_ack_count > 0) begin
+            ack.check = ack.check ^ (8'h01 << $urandom_range(7));
+            damage_ack_count--;
+          end
+        end
+      end
+    end
+  end
+
   // events
+  int flit_sent_count;
+  int pkt_sent_count;
+  int stomp_sent_count;
+  int nak_count;
+  int damaged_count;
+  int replay_count;
+  int timeout_count;
+  int corrected_count;
+  int uncorrectable_count;
+  int limit_count;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_sent_count <= 0;
@@ -239,12 +383,22 @@ module tb_egress;
       stomp_sent_count <= 0;
       nak_count <= 0;
       damaged_count <= 0;
+      replay_count <= 0;
+      timeout_count <= 0;
+      corrected_count <= 0;
+      uncorrectable_count <= 0;
+      limit_count <= 0;
     end else begin
       flit_sent_count <= flit_sent_count + int'(egr_events.flit_sent);
       pkt_sent_count <= pkt_sent_count + int'(egr_events.pkt_sent);
       stomp_sent_count <= stomp_sent_count + int'(egr_events.stomp_sent);
       nak_count <= nak_count + int'(egr_events.nak);
       damaged_count <= damaged_count + int'(egr_events.ack_damaged);
+      replay_count <= replay_count + int'(egr_events.replay);
+      timeout_count <= timeout_count + int'(egr_events.replay_timeout);
+      corrected_count <= corrected_count + int'(egr_events.ecc_corrected);
+      uncorrectable_count <= uncorrectable_count + int'(egr_events.ecc_uncorrectable);
+      limit_count <= limit_count + int'(egr_guard_err_valid && egr_guard_err.err_type == ERR_NAK_LIMIT);
       if (egr_events.pkt_sent !== (link_valid && link_flit.tail)) begin
         $error("pkt_sent event wrong");
         errors++;
@@ -253,14 +407,51 @@ module tb_egress;
         $error("stomp_sent event wrong");
         errors++;
       end
-      if (egr_guard_err_valid !== egr_events.ack_damaged) begin
-        $error("damaged acknowledge reported without its event");
+      if (egr_events.ack_damaged && !egr_events.replay_timeout && !egr_guard_err_valid) begin
+        $error("damaged acknowledge counted but not reported");
         errors++;
       end
     end
   end
 
+  // each report goes with its event
+  always @(posedge clk) begin
+    if (rst_n && egr_guard_err_valid) begin
+      if (egr_guard_err.flow != '0) begin
+        $error("link report with a flow");
+        errors++;
+      end
+      case (egr_guard_err.err_type)
+        ERR_ACK_DAMAGED:
+        if (!egr_events.ack_damaged) begin
+          $error("damaged acknowledge reported without its event");
+          errors++;
+        end
+        ERR_NAK:
+        if (!egr_events.nak) begin
+          $error("NAK reported without its event");
+          errors++;
+        end
+        ERR_REPLAY_TIMEOUT:
+        if (!egr_events.replay_timeout) begin
+          $error("timeout reported without its event");
+          errors++;
+        end
+        ERR_NAK_LIMIT:
+        if (!egr_events.nak && !egr_events.replay_timeout) begin
+          $error("NAK limit reported without a NAK or timeout");
+          errors++;
+        end
+        default: begin
+          $error("link logged as %s", egr_guard_err.err_type.name());
+          errors++;
+        end
+      endcase
+    end
+  end
+
   // credit and window bookkeeping against the unit
+  bit   exact_credit;
   int   model_credit;
   int   acked_count;
   seq_t model_oldest;
@@ -271,20 +462,26 @@ module tb_egress;
     if (!rst_n) begin
       acked_count  = 0;
       model_oldest = '0;
-    end else if (ack_valid && ack.check == serial_crc8(ack.nak, ack.seq) && !ack.nak) begin
+    end else if (ack_valid && ack.check == serial_crc8(ack.nak, ack.seq)) begin
       ack_distance = ack.seq - model_oldest;
-      sent_count   = expected_seq + seq_t'(link_valid) - model_oldest;
-      if (ack_distance < sent_count) begin
-        acked_count  = acked_count + int'(ack_distance) + 1;
-        model_oldest = ack.seq + seq_t'(1);
+      sent_count   = frontier + seq_t'(link_valid && link_flit.seq == frontier) - model_oldest;
+      if (!ack.nak && ack_distance < sent_count) begin
+        acked_count   = acked_count + int'(ack_distance) + 1;
+        model_oldest  = ack.seq + seq_t'(1);
+        advance_cycle = cycle_count;
+      end else if (ack.nak && ack_distance <= sent_count) begin
+        acked_count  = acked_count + int'(ack_distance);
+        model_oldest = ack.seq;
       end
     end
   end
 
+  // replayed flits take credits too, and up to three of them can be read but not yet counted
   always @(negedge clk) begin
     if (rst_n) begin
-      model_credit = LINK_CREDITS - issued_count + returned_count;
-      if (int'(u_dut.credit_q) != model_credit) begin
+      model_credit = LINK_CREDITS - issued_count - copy_count + returned_count;
+      if (int'(u_dut.credit_q) > model_credit || int'(u_dut.credit_q) < model_credit - 3
+          || (exact_credit && int'(u_dut.credit_q) != model_credit)) begin
         $error("credits %0d, model %0d", u_dut.credit_q, model_credit);
         errors++;
       end
@@ -292,12 +489,16 @@ module tb_egress;
         $error("window %0d, model %0d", u_dut.window_q, issued_count - acked_count);
         errors++;
       end
-      if (issued_count - returned_count > LINK_CREDITS) begin
+      if (partner_held > LINK_CREDITS) begin
         $error("more than LINK_CREDITS flits without a credit");
         errors++;
       end
-      if (egr_fbuf_read_ok !== (model_credit != 0 && issued_count - acked_count != REPLAY_DEPTH))
-      begin
+      if (egr_fbuf_read_ok && issued_count - acked_count == REPLAY_DEPTH) begin
+        $error("read_ok with the window full");
+        errors++;
+      end
+      if (exact_credit && egr_fbuf_read_ok !== (model_credit != 0
+          && issued_count - acked_count != REPLAY_DEPTH)) begin
         $error("read_ok %0b with credits %0d window %0d", egr_fbuf_read_ok, model_credit,
                issued_count - acked_count);
         errors++;
@@ -353,15 +554,320 @@ module tb_egress;
     end
   endtask
 
-  // error report of a damaged acknowledge
-  always @(posedge clk) begin
-    if (rst_n && egr_guard_err_valid) begin
-      if (egr_guard_err.err_type != ERR_ACK_DAMAGED || egr_guard_err.flow != '0) begin
-        $error("damaged acknowledge logged as %s", egr_guard_err.err_type.name());
+  // replay tests
+
+  int mark_replay;
+  int mark_timeout;
+  int mark_nak;
+  int mark_copy;
+  int mark_corrected;
+
+  task automatic mark_counts();
+    mark_replay = replay_count;
+    mark_timeout = timeout_count;
+    mark_nak = nak_count;
+    mark_copy = copy_count;
+    mark_corrected = corrected_count;
+  endtask
+
+  task automatic expect_counts(input string what, input int replays, input int timeouts,
+                               input int naks);
+    if (replay_count - mark_replay != replays || timeout_count - mark_timeout != timeouts
+        || nak_count - mark_nak != naks) begin
+      $error("%s: %0d replays, %0d timeouts, %0d NAKs; expected %0d, %0d, %0d", what,
+             replay_count - mark_replay, timeout_count - mark_timeout, nak_count - mark_nak,
+             replays, timeouts, naks);
+      errors++;
+    end
+  endtask
+
+  task automatic start_receiver(input int ack_cycles, input int nak_cycles);
+    @(negedge clk);
+    receiver_auto = 1'b1;
+    ack_delay = ack_cycles;
+    nak_delay = nak_cycles;
+    return_enable = 1'b1;
+    return_percent = 100;
+    issue_percent = 100;
+  endtask
+
+  // send a burst and wait until every flit is accepted, acknowledged and its credit back
+  task automatic send_burst(input string what, input int count);
+    int waited;
+    source_limit = issued_count + count;
+    source_enable = 1'b1;
+    waited = 0;
+    while (!(accepted_count == source_limit && model_oldest == frontier
+             && ack_queue.size() == 0 && partner_held == 0 && !link_valid
+             && issued_count == source_limit)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 40 * REPLAY_DEPTH + 4 * int'(cfg.replay_timeout) + 2000) begin
+        $error("%s: stuck with %0d of %0d flits accepted", what, accepted_count, source_limit);
         errors++;
+        break;
       end
     end
-  end
+    source_enable = 1'b0;
+    repeat (4) @(negedge clk);
+    if (int'(u_dut.window_q) != 0 || int'(u_dut.credit_q) != LINK_CREDITS
+        || !egr_fbuf_read_ok) begin
+      $error("%s: after the burst window %0d credits %0d read_ok %0b", what, u_dut.window_q,
+             u_dut.credit_q, egr_fbuf_read_ok);
+      errors++;
+    end
+  endtask
+
+  function automatic seq_t ahead(input int count);
+    return frontier + seq_t'(count);
+  endfunction
+
+  task automatic damage(input seq_t seq, input int arrival_mask);
+    damage_plan[int'(seq)] = arrival_mask;
+  endtask
+
+  task automatic clear_faults();
+    damage_plan.delete();
+    lose_ack.delete();
+    damage_ack_count = 0;
+    allow_broken = 1'b0;
+  endtask
+
+  task automatic wait_link_seq(input seq_t seq);
+    int waited;
+    waited = 0;
+    while (!(link_valid && link_flit.seq == seq)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $error("seq %0d never reached the link", seq);
+        errors++;
+        break;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic replay_tests();
+    int   burst;
+    int   copies;
+    seq_t target;
+
+    burst = 5 * REPLAY_DEPTH;
+    cfg.replay_timeout = LIMIT_W'(200);
+    cfg.nak_limit = 8'd8;
+    exact_credit = 1'b0;
+    start_receiver(20, 20);
+
+    // clean burst, no replay
+    mark_counts();
+    send_burst("clean burst", burst);
+    expect_counts("clean burst", 0, 0, 0);
+
+    // one damaged flit with flits behind it gives one NAK and one replay
+    clear_faults();
+    mark_counts();
+    damage(ahead(3), 'b1);
+    send_burst("nak", burst);
+    expect_counts("nak", 1, 0, 1);
+
+    // lost and damaged ACKs are covered by the next ACK
+    clear_faults();
+    mark_counts();
+    lose_ack[int'(ahead(2))] = 1;
+    lose_ack[int'(ahead(4))] = 1;
+    send_burst("lost ack", burst);
+    expect_counts("lost ack", 0, 0, 0);
+    mark_counts();
+    damage_ack_count = 2;
+    send_burst("damaged ack", burst);
+    expect_counts("damaged ack", 0, 0, 0);
+
+    // lost last ACK: the timer resends and the copies are acknowledged again
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(60);
+    mark_counts();
+    copies = REPLAY_DEPTH < 4 ? REPLAY_DEPTH : 4;
+    lose_ack[int'(ahead(copies-1))] = 1;
+    first_copy_cycle = -1;
+    send_burst("lost last ack", copies);
+    expect_counts("lost last ack", 1, 1, 0);
+    if (copy_count - mark_copy != 1) begin
+      $error("lost last ack: %0d copies, expected the last flit only", copy_count - mark_copy);
+      errors++;
+    end
+    if (first_copy_cycle != advance_at_copy + int'(cfg.replay_timeout) + 5) begin
+      $error("lost last ack: copy in cycle_count %0d, last ACK in cycle_count %0d",
+             first_copy_cycle, advance_at_copy);
+      errors++;
+    end
+
+    // NAK during a replay restarts it from its own seq: the replay gets two credits, and the NAK
+    // of the second copy arrives while it waits for more
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(400);
+    start_receiver(REPLAY_DEPTH + 8, REPLAY_DEPTH + 8);
+    mark_counts();
+    target = ahead(0);
+    damage(target, 'b1);
+    damage(target + seq_t'(1), 'b10);
+    return_budget = 2;
+    source_limit  = issued_count + REPLAY_DEPTH;
+    source_enable = 1'b1;
+    wait_link_seq(target + seq_t'(1));
+    wait_link_seq(target + seq_t'(1));
+    repeat (REPLAY_DEPTH + 30) @(negedge clk);
+    if (replay_count - mark_replay != 2 || copy_count - mark_copy != 2) begin
+      $error("nak during replay: %0d replays, %0d copies before credits return",
+             replay_count - mark_replay, copy_count - mark_copy);
+      errors++;
+    end
+    return_budget = -1;
+    send_burst("nak during replay", 0);
+    expect_counts("nak during replay", 2, 0, 2);
+    start_receiver(20, 20);
+
+    // timer replay while the receiver holds everything: with one credit the replay resends one
+    // damaged copy and waits, and the NAK of the next seq ends it
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(60);
+    start_receiver(20, 2);
+    mark_counts();
+    for (int i = 0; i < REPLAY_DEPTH; i++) lose_ack[int'(ahead(i))] = 1;
+    damage(ahead(0), 'b10);
+    return_budget = LINK_CREDITS - REPLAY_DEPTH + 1;
+    source_limit  = issued_count + REPLAY_DEPTH;
+    source_enable = 1'b1;
+    while (nak_count == mark_nak) @(negedge clk);
+    repeat (10) @(negedge clk);
+    return_budget = -1;
+    send_burst("nak of next during replay", 0);
+    expect_counts("nak of next during replay", 1, 1, 1);
+    if (copy_count - mark_copy != 1) begin
+      $error("nak of next during replay: %0d copies, expected 1", copy_count - mark_copy);
+      errors++;
+    end
+    start_receiver(20, 20);
+
+    // an early timer: ACKs arrive during the replay and end it
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(8);
+    mark_counts();
+    return_percent = 30;
+    send_burst("ack during replay", burst);
+    return_percent = 100;
+    if (replay_count == mark_replay) begin
+      $error("ack during replay: the early timer never fired");
+      errors++;
+    end
+
+    // replay of a full window: NAK slower than the window fill
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(400);
+    start_receiver(150, 120);
+    mark_counts();
+    damage(ahead(0), 'b1);
+    send_burst("window full", REPLAY_DEPTH + 2);
+    expect_counts("window full", 1, 0, 1);
+    if (copy_count - mark_copy != REPLAY_DEPTH) begin
+      $error("window full: %0d copies, expected %0d", copy_count - mark_copy, REPLAY_DEPTH);
+      errors++;
+    end
+
+    // credits exhausted during a replay: the replay waits and the timer stays stopped
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(150);
+    start_receiver(20, LINK_CREDITS + 40);
+    mark_counts();
+    target = ahead(0);
+    damage(target, 'b1);
+    source_limit  = issued_count + LINK_CREDITS;
+    source_enable = 1'b1;
+    return_enable = 1'b0;
+    wait_link_seq(target);
+    nak_cycle = cycle_count;
+    repeat (200) @(negedge clk);
+    if (copy_count != mark_copy || timeout_count != mark_timeout || replay_count != mark_replay + 1)
+    begin
+      $error("no credits: %0d copies, %0d timeouts, %0d replays", copy_count - mark_copy,
+             timeout_count - mark_timeout, replay_count - mark_replay);
+      errors++;
+    end
+    return_enable = 1'b1;
+    send_burst("credits exhausted", 0);
+    expect_counts("credits exhausted", 1, 0, 1);
+
+    // NAK timing: first copy four cycles after the NAK when nothing is in the pipeline
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(400);
+    start_receiver(30, 30);
+    mark_counts();
+    target = ahead(0);
+    damage(target, 'b1);
+    first_copy_cycle = -1;
+    send_burst("nak timing", 1);
+    expect_counts("nak timing", 1, 0, 1);
+    if (first_copy_cycle != nak_cycle + 4) begin
+      $error("nak timing: copy in cycle_count %0d, NAK in cycle_count %0d", first_copy_cycle,
+             nak_cycle);
+      errors++;
+    end
+
+    // single-bit errors in a data word and in the side array are corrected on replay
+    clear_faults();
+    start_receiver(150, 20);
+    mark_counts();
+    target = ahead(0);
+    damage(target, 'b1);
+    source_limit  = issued_count + 2;
+    source_enable = 1'b1;
+    wait_link_seq(target);
+    u_dut.g_data_column[2].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd17);
+    wait_link_seq(target + seq_t'(1));
+    u_dut.u_replay_side.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0] + 1'b1, 3);
+    send_burst("single-bit error", 0);
+    expect_counts("single-bit error", 1, 0, 1);
+    if (corrected_count - mark_corrected != 2) begin
+      $error("single-bit error: %0d corrections, expected 2", corrected_count - mark_corrected);
+      errors++;
+    end
+    start_receiver(20, 20);
+  endtask
+
+  // a copy that stays broken: one NAK, then timer replays until the limit ends the link
+  task automatic nak_limit_test();
+    seq_t target;
+    int   silent_from;
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(40);
+    cfg.nak_limit = 8'd2;
+    start_receiver(150, 20);
+    mark_counts();
+    allow_broken = 1'b1;
+    target = ahead(0);
+    damage(target, 'b1);
+    source_limit  = issued_count + 1;
+    source_enable = 1'b1;
+    wait_link_seq(target);
+    u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd3);
+    u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd40);
+    repeat (400) @(negedge clk);
+    expect_counts("nak limit", 2, 2, 1);
+    if (limit_count != 1 || broken_count != 2 || uncorrectable_count != 2) begin
+      $error("nak limit: %0d limit reports, %0d broken copies, %0d uncorrectable", limit_count,
+             broken_count, uncorrectable_count);
+      errors++;
+    end
+    silent_from   = received_count;
+    source_limit  = issued_count + 4;
+    source_enable = 1'b1;
+    repeat (100) @(negedge clk);
+    if (received_count != silent_from || egr_fbuf_read_ok) begin
+      $error("link not silent after the NAK limit");
+      errors++;
+    end
+    source_enable = 1'b0;
+  endtask
 
   // guard with a buffer model that keeps its counts consistent
   count_t fbuf_free_count;
@@ -581,7 +1087,6 @@ module tb_egress;
       errors++;
     end
   endtask
-
   initial begin
     string test_name;
     seq_t  oldest;
@@ -590,7 +1095,21 @@ module tb_egress;
     cfg = '0;
     rst_n = 1'b0;
     source_enable = 1'b0;
+    source_limit = 1 << 30;
+    return_budget = -1;
     return_enable = 1'b0;
+    exact_credit = 1'b1;
+    receiver_auto = 1'b0;
+    receiver_expected = '0;
+    accepted_count = 0;
+    nak_pending = 1'b0;
+    ack_delay = 20;
+    nak_delay = 20;
+    last_due = 0;
+    nak_cycle = 0;
+    advance_cycle = 0;
+    allow_broken = 1'b0;
+    damage_ack_count = 0;
     issue_percent = 100;
     return_percent = 100;
     ack_valid = 1'b0;
@@ -668,7 +1187,6 @@ module tb_egress;
     expect_ignored("ack of an unsent seq", 1'b0, u_dut.next_seq_q, 1'b0);
     expect_ignored("damaged ack", 1'b0, oldest + seq_t'(1), 1'b1);
     expect_ignored("damaged nak", 1'b1, oldest, 1'b1);
-    expect_ignored("nak", 1'b1, oldest, 1'b0);
     ack_received();
     expect_ignored("repeated ack", 1'b0, u_dut.next_seq_q - seq_t'(1), 1'b0);
 
@@ -711,15 +1229,18 @@ module tb_egress;
       $error("flit_sent counted %0d of %0d", flit_sent_count, received_count);
       errors++;
     end
-    if (damaged_count == 0 || nak_count != 1) begin
+    if (damaged_count == 0 || nak_count != 0) begin
       $error("damaged %0d nak %0d", damaged_count, nak_count);
       errors++;
     end
 
+    replay_tests();
     guard_test();
+    nak_limit_test();
 
-    $display("flits %0d, packets %0d, stomps %0d, damaged acks %0d", received_count,
-             pkt_sent_count, stomp_sent_count, damaged_count);
+    $display("flits %0d, copies %0d, packets %0d, stomps %0d, damaged acks %0d, replays %0d",
+             received_count, copy_count, pkt_sent_count, stomp_sent_count, damaged_count,
+             replay_count);
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
     end else begin
