@@ -176,44 +176,95 @@ Findings
 ~~~~~~~~
 
 Each finding below was a counterexample of an earlier version of a model or of a variant that
-breaks one rule. The rule that removes it is in the specification's "Link interface" section, and
-each has a directed test in the egress unit testbench.
+breaks one rule. The rule that removes it is in the specification's "Link interface" section. The
+last column names the case of the egress unit test (``tb_egress``) that repeats it on the RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Counterexample
      - Rule taken
-     - Directed test
+     - Unit test case
    * - An early timer replay starts from flit 0 and the ACK of flit 0 arrives during it. The replay
        then resends a copy that was already released.
      - An acknowledge that covers the next flit of a replay moves the replay to the oldest
        unacknowledged flit.
-     - ``ack_during_replay``
+     - ack during replay
    * - The last ACK of a transfer is lost and the receiver discards the resent copies silently.
        The port replays for ever.
      - The receiver answers a copy with an ACK.
-     - ``lost_last_ack``
+     - lost last ack
    * - A flit is lost together with its credit. Credits are no longer conserved, and the link
        stops after ``LINK_CREDITS`` such losses.
      - The receiver returns a credit for every flit slot, and the physical layer delivers every
        slot.
-     - receiver model rule
+     - credit model of the testbench, which fails on a credit that does not come back
    * - The receiver NAKs every discarded flit. One damaged flit and the flit behind it give two
        NAKs of one sequence number, and a limit of 1 is reached with a single fault.
      - One NAK per expected sequence number until that flit is accepted.
-     - ``nak_once``
+     - nak
    * - With one NAK per sequence number, a copy that is damaged on every resend is NAKed once and
        then resent by the timer for ever when only NAKs count toward the limit.
      - Replays from one sequence number count toward ``NAK_LIMIT`` whether a NAK or the timer
        started them.
-     - ``nak_limit``
+     - nak limit
    * - A timer replay runs while the receiver already holds every flit (two ACKs lost). A resent
        copy is damaged, and the NAK of n leaves the replay pointer behind the oldest flit.
      - The same as the first row, for a NAK as well as an ACK.
-     - ``nak_next_during_replay``
+     - nak of next during replay
    * - An ACK ends a replay while one replayed flit is already read. That flit leaves, and the
        next new flit follows it with a number more than one higher.
      - Flits already read always leave. The order rule of the link allows a step forward over
        acknowledged flits.
-     - ``ack_ends_replay``
+     - ack during replay, and the order assertion of the egress checker
+
+Replay cases of the egress unit test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress unit test drives the unit with a go-back-N receiver that follows the specification's
+receiver rules, delays its acknowledges by a set number of cycles and can lose or damage chosen
+acknowledges and treat chosen arrivals of a flit as damaged. Every accepted flit is compared with
+the flit issued by the buffer model, every copy with its first transmission, and the credits and
+the window with a model of their own. The cases run at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - nak
+     - the fourth flit of a burst damaged
+     - one NAK, one replay, no timeout
+   * - lost ack, damaged ack
+     - two ACKs lost, then two damaged
+     - no replay, no timeout
+   * - lost last ack
+     - the last ACK of a burst lost
+     - one timer replay of the last flit only, its copy REPLAY_TIMEOUT + 5 cycles after the
+       last accepted ACK
+   * - nak during replay
+     - the first flit and the first copy of the second damaged, two credits for the replay
+     - the second NAK restarts the waiting replay, two replays in all
+   * - nak of next during replay
+     - every ACK of a burst lost, the first copy damaged, one credit for the timer replay
+     - the NAK of the next sequence number ends the replay after one copy
+   * - ack during replay
+     - a timer shorter than the acknowledge delay, credits returned at 30 %
+     - replays that ACKs cut short, every flit delivered once and in order
+   * - window full
+     - the first of ``REPLAY_DEPTH`` + 2 flits damaged, NAK slower than the window fill
+     - ``REPLAY_DEPTH`` copies
+   * - credits exhausted
+     - the first flit damaged, no credits returned
+     - the replay waits 200 cycles without a copy or a timeout, then completes
+   * - nak timing
+     - one damaged flit with the pipeline empty
+     - the first copy 4 cycles after the NAK
+   * - single-bit error
+     - one bit flipped in a data word and one in the fields of two copies
+     - both corrected on replay and counted
+   * - nak limit
+     - two bits flipped in one word of a copy, ``NAK_LIMIT`` 2
+     - two copies sent with inverted CRC, the third replay refused, ``ERR_NAK_LIMIT`` logged and
+       the link silent
