@@ -7,6 +7,7 @@ rtl/common/ro_crc32.sv
 rtl/common/ro_crc8.sv
 rtl/mem/model/fakeram7_256x256.sv
 rtl/mem/model/fakeram7_256x32.sv
+rtl/mem/model/fakeram7_64x256.sv
 rtl/mem/model/fakeregfile_128x64.sv
 rtl/mem/ro_ram_sp.sv
 rtl/mem/ro_ram_1r1w.sv

@@ -12,6 +12,7 @@ module ro_ram_sp #(
 
   localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_DEPTH = 256;
+  localparam int SHALLOW_DEPTH = 64;
   localparam int WIDE_W = 256;
   localparam int NARROW_W = 32;
 
@@ -61,6 +62,19 @@ module ro_ram_sp #(
           .rd_out (padded_rdata[PADDED_W-1-:NARROW_W])
       );
     end
+
+    assign store_rdata = padded_rdata[WIDTH-1:0];
+  end else if (DEPTH == SHALLOW_DEPTH && WIDTH <= WIDE_W) begin : g_shallow
+    logic [WIDE_W-1:0] padded_rdata;
+
+    fakeram7_64x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (WIDE_W'(wdata)),
+        .rd_out (padded_rdata)
+    );
 
     assign store_rdata = padded_rdata[WIDTH-1:0];
   end else begin : g_unsupported

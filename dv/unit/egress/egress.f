@@ -6,6 +6,7 @@ rtl/common/ro_crc32.sv
 rtl/common/ro_crc8.sv
 rtl/mem/model/fakeram7_256x256.sv
 rtl/mem/model/fakeram7_256x32.sv
+rtl/mem/model/fakeram7_64x256.sv
 rtl/mem/ro_ram_sp.sv
 rtl/ro_egress.sv
 rtl/ro_guard.sv
