@@ -10,7 +10,7 @@ if {[info exists env(PLATFORM_DIR)]} {
   set platform_dir $env(FLOW_HOME)/platforms/asap7
 }
 set lib_dir $platform_dir/lib/NLDM
-set macros {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64}
+set macros {fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64}
 
 # slow corner, RVT, then the macros: the first library sets the time unit (ps)
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
