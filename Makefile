@@ -1,6 +1,7 @@
 # Runoff-TM build and test targets. Tool commands come from tools/tools.mk.
 
 include tools/tools.mk
+include dv/murphi/model.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
