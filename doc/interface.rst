@@ -475,8 +475,11 @@ cycle each flit is stored, so the register should be written while no packet is 
      - yes
    * - NAK, replay timeout
      - go-back-N replay from the sequence number (NAK) or the oldest unacknowledged flit
-       (timeout)
-     - no: a NAK is counted and ignored
+       (timeout), see "Replay"
+     - yes
+   * - more than ``NAK_LIMIT`` replays in a row from one sequence number
+     - fatal link error: logged, the link goes silent until reset
+     - yes (STATUS and the FATAL interrupt do not show it yet)
    * - stall timeout
      - packet stomped, rest drained
      - no
@@ -586,7 +589,7 @@ Writes to read-only registers are ignored without error.
      - NAK_LIMIT
      - RW
      - 8
-     - bits 7:0, NAKs of one sequence number in a row before a fatal link error
+     - bits 7:0, replays in a row from one sequence number before a fatal link error
    * - 0x0040
      - ERRLOG_ENTRY
      - RO
