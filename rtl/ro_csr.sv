@@ -95,8 +95,15 @@ module ro_csr
   reg_sel_e reg_sel;
   logic [COUNTER_SLOT_W-1:0] counter_slot;
   logic [QUANTUM_SLOT_W-1:0] quantum_slot;
+  logic [NUM_COUNTERS-1:0] counter_hit;
+  logic setup;
   logic access_wait;
   logic write_error;
+
+  // address decode taken in the setup phase
+  reg_sel_e sel_q;
+  logic [NUM_COUNTERS-1:0] counter_hit_q;
+  logic write_error_q;
   logic write_en;
   logic read_error;
   logic [31:0] read_value;
@@ -170,7 +177,14 @@ module ro_csr
     endcase
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      counter_hit[i] = reg_sel == SEL_COUNTER && counter_slot == COUNTER_SLOT_W'(i);
+    end
+  end
+
   // every access is decided in its wait state, so state changes at the edge that ends it
+  assign setup = psel && !penable;
   assign access_wait = psel && penable && !pready_q;
 
   always_comb begin
@@ -190,17 +204,30 @@ module ro_csr
     endcase
   end
 
-  assign read_error = reg_sel == SEL_NONE;
-  assign write_en = access_wait && pwrite && !write_error;
+  // APB holds paddr and pwdata from the setup phase, so the access phase decides from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q <= SEL_NONE;
+      counter_hit_q <= '0;
+      write_error_q <= 1'b0;
+    end else if (setup) begin
+      sel_q <= reg_sel;
+      counter_hit_q <= counter_hit;
+      write_error_q <= write_error;
+    end
+  end
+
+  assign read_error = sel_q == SEL_NONE;
+  assign write_en = access_wait && pwrite && !write_error_q;
 
   // configuration
-  assign ctrl_en = write_en && reg_sel == SEL_CTRL;
-  assign flow_cap_en = write_en && reg_sel == SEL_FLOW_CAP;
-  assign max_pkt_len_en = write_en && reg_sel == SEL_MAX_PKT_LEN;
-  assign stall_limit_en = write_en && reg_sel == SEL_STALL_LIMIT;
-  assign replay_timeout_en = write_en && reg_sel == SEL_REPLAY_TIMEOUT;
-  assign scrub_interval_en = write_en && reg_sel == SEL_SCRUB_INTERVAL;
-  assign nak_limit_en = write_en && reg_sel == SEL_NAK_LIMIT;
+  assign ctrl_en = write_en && sel_q == SEL_CTRL;
+  assign flow_cap_en = write_en && sel_q == SEL_FLOW_CAP;
+  assign max_pkt_len_en = write_en && sel_q == SEL_MAX_PKT_LEN;
+  assign stall_limit_en = write_en && sel_q == SEL_STALL_LIMIT;
+  assign replay_timeout_en = write_en && sel_q == SEL_REPLAY_TIMEOUT;
+  assign scrub_interval_en = write_en && sel_q == SEL_SCRUB_INTERVAL;
+  assign nak_limit_en = write_en && sel_q == SEL_NAK_LIMIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,7 +259,7 @@ module ro_csr
     logic counter_en;
     logic [COUNTER_W-1:0] counter_d;
 
-    assign counter_clear = write_en && reg_sel == SEL_COUNTER && counter_slot == COUNTER_SLOT_W'(i);
+    assign counter_clear = write_en && counter_hit_q[i];
     assign counter_en = counter_clear || event_bits[NUM_COUNTERS-1-i];
     assign counter_d = counter_clear ? '0 : counter_q[i] + 1'b1;
 
@@ -261,11 +288,11 @@ module ro_csr
   end
 
   // a source that fires during the clearing write wins over the clear
-  assign irq_clear = (write_en && reg_sel == SEL_IRQ_STATUS) ? pwdata[NUM_IRQ-1:0] : '0;
+  assign irq_clear = (write_en && sel_q == SEL_IRQ_STATUS) ? pwdata[NUM_IRQ-1:0] : '0;
   assign irq_status_en = (|irq_set) || (|irq_clear);
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
 
-  assign irq_enable_en = write_en && reg_sel == SEL_IRQ_ENABLE;
+  assign irq_enable_en = write_en && sel_q == SEL_IRQ_ENABLE;
   assign irq_enable_d = pwdata[NUM_IRQ-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,7 +318,7 @@ module ro_csr
   // read mux
   always_comb begin
     read_value = '0;
-    unique case (reg_sel)
+    unique case (sel_q)
       SEL_ID:             read_value = ID_VALUE;
       SEL_CTRL:           read_value[0] = cfg_q.quarantine_hold;
       SEL_STATUS: begin
@@ -316,7 +343,7 @@ module ro_csr
       end
       SEL_COUNTER: begin
         for (int i = 0; i < NUM_COUNTERS; i++) begin
-          if (counter_slot == COUNTER_SLOT_W'(i)) read_value = counter_q[i];
+          if (counter_hit_q[i]) read_value = counter_q[i];
         end
       end
       SEL_QUANTUM:        read_value[QUANTUM_W-1:0] = sched_csr_quantum_read_value;
@@ -337,7 +364,7 @@ module ro_csr
       prdata_q  <= '0;
     end else begin
       pready_q  <= access_wait;
-      pslverr_q <= access_wait && (pwrite ? write_error : read_error);
+      pslverr_q <= access_wait && (pwrite ? write_error_q : read_error);
       prdata_q  <= prdata_d;
     end
   end
@@ -347,7 +374,7 @@ module ro_csr
   assign prdata = prdata_q;
 
   // requests to the guard and the scheduler, applied at the edge that completes the transfer
-  assign quantum_write_en = write_en && reg_sel == SEL_QUANTUM;
+  assign quantum_write_en = write_en && sel_q == SEL_QUANTUM;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,8 +384,8 @@ module ro_csr
       quantum_write_flow_q <= '0;
       quantum_write_value_q <= '0;
     end else begin
-      log_pop_q <= write_en && reg_sel == SEL_ERRLOG_POP && guard_csr_log_valid;
-      log_clear_overflow_q <= write_en && reg_sel == SEL_ERRLOG_CTRL && pwdata[0];
+      log_pop_q <= write_en && sel_q == SEL_ERRLOG_POP && guard_csr_log_valid;
+      log_clear_overflow_q <= write_en && sel_q == SEL_ERRLOG_CTRL && pwdata[0];
       quantum_write_valid_q <= quantum_write_en;
       if (quantum_write_en) begin
         quantum_write_flow_q  <= paddr[2+:FLOW_W];
