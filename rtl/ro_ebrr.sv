@@ -97,17 +97,24 @@ module ro_ebrr
   sum_t credit_ext_s2;
   sum_t len_ext_s2;
   sum_t phi_ext_s2;
+  sum_t raw_sum_s2[NUM_LISTS];
+  sum_t capped_sum_s2[NUM_LISTS];
   sum_t charge_sum_s2[NUM_LISTS];
   logic [NUM_LISTS-1:0] charge_positive_s2;
-  list_t charge_rounds_s2;
+  logic [NUM_LISTS-1:0] charge_pick_s2;
   logic requeue_s2;
   list_t requeue_list_s2;
+  credit_t charge_credit_s2;
+  round_t charge_ec_s2;
 
-  // new round and selection
-  logic [NUM_LISTS-1:0] occupied_after_s2;
-  logic [NUM_LISTS-1:0] occupied_rotated_s2;
+  // new round and selection, distances counted from RC
+  round_t round_ahead[NUM_LISTS];
+  logic [NUM_LISTS-1:0] occupied_ahead_s2;
+  logic [NUM_LISTS-1:0] activate_ahead_s2;
+  logic [NUM_LISTS-1:0] requeue_ahead_s2;
+  logic [NUM_LISTS-1:0] pending_ahead_s2;
   logic service_pending_s2;
-  list_t round_distance_s2;
+  logic [NUM_LISTS-1:0] round_step_s2;
   list_t select_list_s2;
   logic select_s2;
   flow_t select_flow_s2;
@@ -145,72 +152,101 @@ module ro_ebrr
   assign credit_capped_s2 = fresh_s2 || credit_raw_s2 > phi_credit_s2;
   assign credit_s2 = credit_capped_s2 ? phi_credit_s2 : credit_raw_s2;
 
-  assign credit_ext_s2 = sum_t'(credit_s2);
+  assign credit_ext_s2 = sum_t'(credit_raw_s2);
   assign len_ext_s2 = sum_t'($unsigned(fbuf_pkt_end_s3.len));
   assign phi_ext_s2 = sum_t'($unsigned(phi_s2));
 
-  // k is the first m with C - n + m phi > 0, m = 0 meaning still eligible
+  // Both the raw and the capped credit are charged and the cap picks one late, because the cap
+  // waits for the parity of the table read.
   always_comb begin
     for (int m = 0; m < NUM_LISTS; m++) begin
-      charge_sum_s2[m] = credit_ext_s2 - len_ext_s2;
+      raw_sum_s2[m] = credit_ext_s2 - len_ext_s2;
+      capped_sum_s2[m] = phi_ext_s2 - len_ext_s2;
       for (int b = 0; b < LIST_W; b++) begin
         if (m[b]) begin
-          charge_sum_s2[m] = charge_sum_s2[m] + (phi_ext_s2 <<< b);
+          raw_sum_s2[m] = raw_sum_s2[m] + (phi_ext_s2 <<< b);
+          capped_sum_s2[m] = capped_sum_s2[m] + (phi_ext_s2 <<< b);
         end
       end
+      charge_sum_s2[m] = credit_capped_s2 ? capped_sum_s2[m] : raw_sum_s2[m];
       charge_positive_s2[m] = !charge_sum_s2[m][SumW-1] && charge_sum_s2[m] != '0;
     end
   end
 
+  // k is the first m with C - n + m phi > 0, m = 0 meaning still eligible, held one-hot
   always_comb begin
-    charge_rounds_s2 = list_t'(NUM_LISTS - 1);
-    for (int m = NUM_LISTS - 1; m >= 0; m--) begin
+    charge_pick_s2 = '0;
+    charge_pick_s2[NUM_LISTS-1] = 1'b1;
+    for (int m = NUM_LISTS - 2; m >= 0; m--) begin
       if (charge_positive_s2[m]) begin
-        charge_rounds_s2 = list_t'(m);
+        charge_pick_s2 = '0;
+        charge_pick_s2[m] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_LISTS; m++) begin : g_round_ahead
+    assign round_ahead[m] = rc_q + round_t'(m);
+  end
+
+  always_comb begin
+    charge_credit_s2 = '0;
+    charge_ec_s2 = '0;
+    requeue_list_s2 = '0;
+    for (int m = 0; m < NUM_LISTS; m++) begin
+      if (charge_pick_s2[m]) begin
+        charge_credit_s2 = charge_credit_s2 | credit_t'(charge_sum_s2[m]);
+        charge_ec_s2 = charge_ec_s2 | round_ahead[m];
+        requeue_list_s2 = requeue_list_s2 | round_ahead[m][LIST_W-1:0];
       end
     end
   end
 
   assign requeue_s2 = charge_s2 && (service_backlog_q || arrival_to_service_s2);
-  assign requeue_list_s2 = rc_list + charge_rounds_s2;
 
-  // step 3, new round
-  always_comb begin
-    occupied_after_s2 = alist_ebrr_occupied;
-    if (activate_s2) begin
-      occupied_after_s2[activate_list_s2] = 1'b1;
-    end
-    if (requeue_s2) begin
-      occupied_after_s2[requeue_list_s2] = 1'b1;
-    end
-  end
-
+  // step 3, new round, on the occupancy seen from RC so that a requeue lands k lists ahead
   always_comb begin
     for (int index = 0; index < NUM_LISTS; index++) begin
-      occupied_rotated_s2[index] = occupied_after_s2[rc_list+list_t'(index)];
+      occupied_ahead_s2[index] = alist_ebrr_occupied[rc_list+list_t'(index)];
+      activate_ahead_s2[index] = activate_s2 && activate_list_s2 - rc_list == list_t'(index);
+      requeue_ahead_s2[index]  = requeue_s2 && charge_pick_s2[index];
     end
   end
+
+  assign pending_ahead_s2   = occupied_ahead_s2 | activate_ahead_s2 | requeue_ahead_s2;
 
   // a flow still in service may be charged back into the current round, so the round waits
   assign service_pending_s2 = service_valid_q && !charge_s2;
 
   always_comb begin
-    round_distance_s2 = '0;
-    if (!occupied_rotated_s2[0] && !service_pending_s2) begin
+    round_step_s2 = '0;
+    if (pending_ahead_s2[0] || service_pending_s2 || pending_ahead_s2 == '0) begin
+      round_step_s2[0] = 1'b1;
+    end else begin
       for (int index = NUM_LISTS - 1; index > 0; index--) begin
-        if (occupied_rotated_s2[index]) begin
-          round_distance_s2 = list_t'(index);
+        if (pending_ahead_s2[index]) begin
+          round_step_s2 = '0;
+          round_step_s2[index] = 1'b1;
         end
       end
     end
   end
 
-  assign rc_en = round_distance_s2 != '0;
-  assign rc_d = rc_q + round_t'(round_distance_s2);
-  assign select_list_s2 = rc_list + round_distance_s2;
+  always_comb begin
+    rc_d = '0;
+    select_list_s2 = '0;
+    for (int index = 0; index < NUM_LISTS; index++) begin
+      if (round_step_s2[index]) begin
+        rc_d = rc_d | round_ahead[index];
+        select_list_s2 = select_list_s2 | round_ahead[index][LIST_W-1:0];
+      end
+    end
+  end
+
+  assign rc_en = !round_step_s2[0];
 
   // step 4, selection
-  assign select_s2 = fbuf_sched_need_s2 && occupied_rotated_s2[round_distance_s2];
+  assign select_s2 = fbuf_sched_need_s2 && |(round_step_s2 & pending_ahead_s2);
   assign select_flow_s2 = alist_ebrr_dequeue_flow_s2;
 
   assign sched_fbuf_pop_valid_s2 = select_s2;
@@ -230,8 +266,8 @@ module ro_ebrr
   assign ebrr_flowtab_activate_flow_s2 = ing_sched_arrival_s2.flow;
   assign ebrr_flowtab_charge_valid_s2 = charge_s2;
   assign ebrr_flowtab_charge_flow_s2 = service_flow_q;
-  assign ebrr_flowtab_charge_credit_s2 = credit_t'(charge_sum_s2[charge_rounds_s2]);
-  assign ebrr_flowtab_charge_ec_s2 = rc_q + round_t'(charge_rounds_s2);
+  assign ebrr_flowtab_charge_credit_s2 = charge_credit_s2;
+  assign ebrr_flowtab_charge_ec_s2 = charge_ec_s2;
   assign ebrr_flowtab_select_valid_s2 = select_s2;
   assign ebrr_flowtab_select_flow_s2 = select_flow_s2;
   assign ebrr_flowtab_round = rc_q;
