@@ -106,7 +106,8 @@ module ro_flowtab
   credit_t select_forward_credit_q;
   logic select_forward_activate_q;
   quantum_t select_forward_phi_q;
-  logic select_forward_fresh_q;
+  logic select_fresh_d;
+  logic select_fresh_q;
   logic [CreditWordW-1:0] select_credit_word_s3;
   logic [PhiWordW-1:0] select_phi_word_s3;
   logic select_credit_bad_s3;
@@ -240,12 +241,24 @@ module ro_flowtab
     if (ebrr_flowtab_select_valid_s2) begin
       select_forward_credit_q <= ebrr_flowtab_charge_credit_s2;
       select_forward_phi_q <= lookup_quantum_q;
-      select_forward_fresh_q <= flowtab_ebrr_arrival_fresh_s2;
+      select_fresh_q <= select_fresh_d;
     end
   end
 
-  assign select_fresh_s3 = select_forward_activate_q ? select_forward_fresh_q :
-                           fresh_q[select_flow_q];
+  // The fresh flag of the selected flow is looked up in s2, because a lookup by select_flow_q
+  // sits in front of the charge.
+  always_comb begin
+    if (ebrr_flowtab_activate_valid_s2 &&
+        ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2) begin
+      select_fresh_d = flowtab_ebrr_arrival_fresh_s2;
+    end else if (select_valid_q && select_flow_q == ebrr_flowtab_select_flow_s2) begin
+      select_fresh_d = 1'b0;
+    end else begin
+      select_fresh_d = fresh_q[ebrr_flowtab_select_flow_s2];
+    end
+  end
+
+  assign select_fresh_s3 = select_fresh_q;
   assign select_credit_bad_s3 = !select_forward_charge_q && !select_fresh_s3 &&
                                 ^select_credit_word_s3;
   assign select_phi_bad_s3 = !select_forward_activate_q && ^select_phi_word_s3;
