@@ -13,6 +13,7 @@ module ro_fbuf
     input  buf_write_t  ing_fbuf_write_s1,
     /* verilator lint_on UNUSEDSIGNAL */
     output addr_t       fbuf_ing_write_addr_s1,
+    output logic        fbuf_ing_write_stall_s1,
     output count_t      fbuf_free_count,
     input  logic        sched_fbuf_append_valid_s2,
     input  pq_append_t  sched_fbuf_append_s2,
@@ -53,9 +54,6 @@ module ro_fbuf
   // read side
   logic grant_valid_s2;
   grant_t grant_s2;
-  logic read_want_valid;
-  logic [BANK_W-1:0] read_want_bank;
-  logic read_blocked;
   logic read_issue_s3;
   addr_t read_addr_s3;
   flow_t read_flow_s3;
@@ -91,17 +89,15 @@ module ro_fbuf
 
   // allocation and free
   ro_fbuf_alloc u_alloc (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .write_valid    (ing_fbuf_write_valid_s1),
-      .read_want_valid(read_want_valid),
-      .read_want_bank (read_want_bank),
-      .free_valid     (read_issue_s3),
-      .free_addr      (read_addr_s3),
-      .write_addr     (write_addr_s1),
-      .write_bank     (write_bank_s1),
-      .read_blocked   (read_blocked),
-      .free_count     (fbuf_free_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(ing_fbuf_write_valid_s1),
+      .free_valid (read_issue_s3),
+      .free_addr  (read_addr_s3),
+      .write_addr (write_addr_s1),
+      .write_bank (write_bank_s1),
+      .write_stall(fbuf_ing_write_stall_s1),
+      .free_count (fbuf_free_count)
   );
 
   assign fbuf_ing_write_addr_s1 = write_addr_s1;
@@ -147,9 +143,6 @@ module ro_fbuf
       .grant_valid   (grant_valid_s2),
       .grant         (grant_s2),
       .need          (fbuf_sched_need_s2),
-      .want_valid    (read_want_valid),
-      .want_bank     (read_want_bank),
-      .read_blocked  (read_blocked),
       .issue         (read_issue_s3),
       .issue_addr    (read_addr_s3),
       .issue_flow    (read_flow_s3),

@@ -4,13 +4,11 @@ module ro_fbuf_alloc
     input  logic                clk,
     input  logic                rst_n,
     input  logic                write_valid,
-    input  logic                read_want_valid,
-    input  logic   [BANK_W-1:0] read_want_bank,
     input  logic                free_valid,
     input  addr_t               free_addr,
     output addr_t               write_addr,
     output logic   [BANK_W-1:0] write_bank,
-    output logic                read_blocked,
+    output logic                write_stall,
     output count_t              free_count
 );
 
@@ -50,10 +48,10 @@ module ro_fbuf_alloc
   logic [BANK_W-1:0] free_bank;
   index_t free_index;
 
-  // bank choice
+  // bank choice, around the bank read in this cycle
   always_comb begin
     avoid_bank = '0;
-    avoid_bank[read_want_bank] = read_want_valid;
+    avoid_bank[free_bank] = free_valid;
     eligible_bank = first_valid_q & ~avoid_bank;
 
     picked_bank = rotate_q;
@@ -65,15 +63,15 @@ module ro_fbuf_alloc
     end
   end
 
-  // When every free entry sits in the bank the read engine wants, the write takes that bank and
-  // the read waits, because the ingress stage cannot stall.
-  assign write_bank = (eligible_bank == '0) ? read_want_bank : picked_bank;
-  assign read_blocked = write_valid && (eligible_bank == '0);
-  assign write_addr = {write_bank, first_q[write_bank]};
-  assign free_count = free_count_q;
+  // The read always goes ahead. When its bank holds every free entry the write waits in the
+  // ingress, which keeps the flit and lowers xbar_ready.
+  assign write_bank  = picked_bank;
+  assign write_stall = eligible_bank == '0;
+  assign write_addr  = {write_bank, first_q[write_bank]};
+  assign free_count  = free_count_q;
 
-  assign free_bank = free_addr[ADDR_W-1-:BANK_W];
-  assign free_index = free_addr[BANK_ADDR_W-1:0];
+  assign free_bank   = free_addr[ADDR_W-1-:BANK_W];
+  assign free_index  = free_addr[BANK_ADDR_W-1:0];
 
   // next first-free per bank
   always_comb begin

@@ -1,27 +1,24 @@
 module ro_fbuf_read
   import ro_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  read_ok,
-    input  logic                  grant_valid,
-    input  grant_t                grant,
-    output logic                  need,
-    output logic                  want_valid,
-    output logic     [BANK_W-1:0] want_bank,
-    input  logic                  read_blocked,
-    output logic                  issue,
-    output addr_t                 issue_addr,
-    output flow_t                 issue_flow,
-    output logic                  issue_head,
-    output logic                  issue_tail,
-    output addr_t                 follow_addr,
-    input  logic                  follow_valid,
-    input  addr_t                 follow_next,
-    input  logic                  follow_is_tail,
-    output logic                  pkt_end_valid,
-    output pkt_end_t              pkt_end,
-    output count_t                read_count
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     read_ok,
+    input  logic     grant_valid,
+    input  grant_t   grant,
+    output logic     need,
+    output logic     issue,
+    output addr_t    issue_addr,
+    output flow_t    issue_flow,
+    output logic     issue_head,
+    output logic     issue_tail,
+    output addr_t    follow_addr,
+    input  logic     follow_valid,
+    input  addr_t    follow_next,
+    input  logic     follow_is_tail,
+    output logic     pkt_end_valid,
+    output pkt_end_t pkt_end,
+    output count_t   read_count
 );
 
   // while the engine waits for the next flit, current_addr_q holds the flit just read
@@ -41,9 +38,7 @@ module ro_fbuf_read
   len_t  count_d;
   logic  engine_en;
 
-  assign want_valid = active_q && ready_q;
-  assign want_bank = current_addr_q[ADDR_W-1-:BANK_W];
-  assign issue = want_valid && read_ok && !read_blocked;
+  assign issue = active_q && ready_q && read_ok;
   assign need = !active_q || (issue && current_tail_q);
 
   assign issue_addr = current_addr_q;

@@ -16,6 +16,7 @@ module ro_ingress
     output logic       ing_fbuf_write_valid_s1,
     output buf_write_t ing_fbuf_write_s1,
     input  addr_t      fbuf_ing_write_addr_s1,
+    input  logic       fbuf_ing_write_stall_s1,
     input  count_t     fbuf_free_count,
 
     output logic     ing_sched_lookup_valid_s1,
@@ -97,19 +98,33 @@ module ro_ingress
   logic stomp_store;
   flow_t flit_flow;
   logic xbar_ready_d;
+  logic intake_any;
+  xbar_flit_t intake_flit;
   logic [1:0] store_count;
   logic [1:0] pending_count_s1;
+  logic [2:0] pending_count_d;
   logic [3:0] buf_room;
 
-  // stage 1
+  // stage 1, write slot and skid slot
   logic flit_valid_s1;
   logic flit_valid_d;
-  logic stomp_valid_s1;
-  logic stomp_valid_d;
-  logic s1_hold;
+  logic flit_stomp_s1;
+  logic flit_stomp_d;
   xbar_flit_t flit_s1;
   logic flit_cut_s1;
+  logic skid_valid_s1;
+  logic skid_valid_d;
+  logic skid_stomp_s1;
+  logic skid_stomp_d;
+  xbar_flit_t skid_flit_s1;
+  logic skid_cut_s1;
+  logic skid_busy_s1;
+  logic slot_free_s1;
+  logic slot_load;
+  logic skid_load;
   flow_t stomp_flow_s1;
+  logic write_request_s1;
+  logic write_stomp_s1;
   logic write_flit_s1;
   logic write_tail_s1;
   logic [NUM_WORDS-1:0] parity_bad_s1;
@@ -176,7 +191,8 @@ module ro_ingress
   end
 
   // room left once every accepted flit is written
-  assign pending_count_s1 = {1'b0, stomp_valid_s1 || flit_valid_s1} + {1'b0, s1_hold};
+  assign pending_count_s1 = {1'b0, flit_valid_s1} + {1'b0, flit_stomp_s1} + {1'b0, skid_valid_s1} +
+      {1'b0, skid_stomp_s1};
 
   always_comb begin
     for (int extra = 0; extra < 4; extra++) begin
@@ -257,11 +273,13 @@ module ro_ingress
   end
 
   // crossbar ready
-  // Ready drops for one cycle after a missing tail because stage 1 then owes two writes (the stomp
-  // flit and the new head) and the stage 1 register is the only skid slot.
-  assign store_count  = {1'b0, flit_store} + {1'b0, stomp_store};
+  // Ready drops while stage 1 owes two writes or more, because the next transfer can bring a head
+  // together with the stomp flit of a missing tail and the two slots must hold both.
+  assign store_count = {1'b0, flit_store} + {1'b0, stomp_store};
+  assign pending_count_d = 3'(flit_valid_d) + 3'(flit_stomp_d) + 3'(skid_valid_d) +
+      3'(skid_stomp_d);
   assign packet_after = intake_en ? intake_state_d != INTAKE_IDLE : intake_state_q != INTAKE_IDLE;
-  assign xbar_ready_d = !(flit_store && stomp_store) && (packet_after || buf_room[store_count]);
+  assign xbar_ready_d = pending_count_d < 3'd2 && (packet_after || buf_room[store_count]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,32 +289,68 @@ module ro_ingress
     end
   end
 
-  // stage 1 register, also the skid slot behind a stomp flit
-  assign s1_hold = stomp_valid_s1 && flit_valid_s1;
-  assign flit_valid_d = s1_hold || flit_store;
-  assign stomp_valid_d = !s1_hold && stomp_store;
+  // stage 1 slots
+  // A flit that the buffer cannot take waits in the write slot, and the next transfer goes to the
+  // skid slot. A stomp flit owed for a missing tail is a mark on the slot of the flit it precedes.
+  assign write_request_s1 = flit_valid_s1 || flit_stomp_s1;
+  assign ing_fbuf_write_valid_s1 = write_request_s1 && !fbuf_ing_write_stall_s1;
+  assign write_stomp_s1 = ing_fbuf_write_valid_s1 && flit_stomp_s1;
+  assign write_flit_s1 = ing_fbuf_write_valid_s1 && !flit_stomp_s1;
+
+  assign slot_free_s1 = !write_request_s1 || write_flit_s1 || (write_stomp_s1 && !flit_valid_s1);
+  assign skid_busy_s1 = skid_valid_s1 || skid_stomp_s1;
+  assign intake_any = flit_store || stomp_store;
+  assign slot_load = slot_free_s1 && (skid_busy_s1 || intake_any);
+  assign skid_load = intake_any && (!slot_free_s1 || skid_busy_s1);
+
+  always_comb begin
+    if (!slot_free_s1) begin
+      flit_valid_d = flit_valid_s1;
+      flit_stomp_d = flit_stomp_s1 && !write_stomp_s1;
+    end else if (skid_busy_s1) begin
+      flit_valid_d = skid_valid_s1;
+      flit_stomp_d = skid_stomp_s1;
+    end else begin
+      flit_valid_d = flit_store;
+      flit_stomp_d = stomp_store;
+    end
+  end
+
+  assign skid_valid_d = (skid_load && flit_store) || (skid_valid_s1 && !slot_free_s1);
+  assign skid_stomp_d = (skid_load && stomp_store) || (skid_stomp_s1 && !slot_free_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flit_valid_s1  <= 1'b0;
-      stomp_valid_s1 <= 1'b0;
+      flit_valid_s1 <= 1'b0;
+      flit_stomp_s1 <= 1'b0;
+      skid_valid_s1 <= 1'b0;
+      skid_stomp_s1 <= 1'b0;
     end else begin
-      flit_valid_s1  <= flit_valid_d;
-      stomp_valid_s1 <= stomp_valid_d;
+      flit_valid_s1 <= flit_valid_d;
+      flit_stomp_s1 <= flit_stomp_d;
+      skid_valid_s1 <= skid_valid_d;
+      skid_stomp_s1 <= skid_stomp_d;
     end
+  end
+
+  always_comb begin
+    intake_flit = xbar_flit;
+    intake_flit.tail = xbar_tail || flit_cut;
+    intake_flit.flow = flit_flow;
   end
 
   always_ff @(posedge clk) begin
-    if (flit_store) begin
-      flit_s1.data <= xbar_flit.data;
-      flit_s1.parity <= xbar_flit.parity;
-      flit_s1.head <= xbar_head;
-      flit_s1.tail <= xbar_tail || flit_cut;
-      flit_s1.flow <= flit_flow;
-      flit_cut_s1 <= flit_cut;
+    if (slot_load) begin
+      flit_s1 <= skid_busy_s1 ? skid_flit_s1 : intake_flit;
+      flit_cut_s1 <= skid_busy_s1 ? skid_cut_s1 : flit_cut;
+    end
+    if (skid_load) begin
+      skid_flit_s1 <= intake_flit;
+      skid_cut_s1  <= flit_cut;
     end
   end
 
+  // only one stomp flit is owed at a time
   always_ff @(posedge clk) begin
     if (stomp_store) begin
       stomp_flow_s1 <= intake_flow_q;
@@ -310,15 +364,13 @@ module ro_ingress
     end
   end
 
-  assign write_flit_s1 = flit_valid_s1 && !stomp_valid_s1;
   assign parity_error_s1 = write_flit_s1 && |parity_bad_s1;
 
   // buffer write
-  assign ing_fbuf_write_valid_s1 = flit_valid_s1 || stomp_valid_s1;
-  assign write_tail_s1 = stomp_valid_s1 || flit_s1.tail;
+  assign write_tail_s1   = flit_stomp_s1 || flit_s1.tail;
 
   always_comb begin
-    if (stomp_valid_s1) begin
+    if (flit_stomp_s1) begin
       ing_fbuf_write_s1.data   = '0;
       ing_fbuf_write_s1.flow   = stomp_flow_s1;
       ing_fbuf_write_s1.head   = 1'b0;

@@ -5,6 +5,7 @@ module ro_fbuf_checker
     input logic                                   rst_n,
     input logic                                   write_valid,
     input addr_t                                  write_addr,
+    input logic                                   write_stall,
     input count_t                                 free_count,
     input logic   [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map,
     input logic                                   pop_valid,
@@ -22,6 +23,11 @@ module ro_fbuf_checker
 
   // shadow of the allocated addresses, kept apart from the design's bitmaps
   logic [BUF_FLITS-1:0] allocated_q;
+  logic [NUM_BANKS-1:0] bank_has_free;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_free
+    assign bank_has_free[bank] = |free_map[bank];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,6 +51,15 @@ module ro_fbuf_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> free_count != '0)
   else $error("write with no free entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !write_stall)
+  else $error("write during a stall");
+
+  // a write waits only for a read of the bank that holds every free entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_stall && free_count != '0 |-> read_issue &&
+                   (bank_has_free & ~bank_read) == '0)
+  else $error("write stalled with a free entry outside the bank read");
 
   assert property (@(posedge clk) disable iff (!rst_n) free_count == count_t'($countones(free_map)))
   else $error("free count %0d differs from the bitmaps", free_count);
@@ -88,6 +103,7 @@ bind ro_fbuf ro_fbuf_checker u_checker (
     .rst_n        (rst_n),
     .write_valid  (ing_fbuf_write_valid_s1),
     .write_addr   (fbuf_ing_write_addr_s1),
+    .write_stall  (fbuf_ing_write_stall_s1),
     .free_count   (fbuf_free_count),
     .free_map     (u_alloc.free_map_q),
     .pop_valid    (sched_fbuf_pop_valid_s2),

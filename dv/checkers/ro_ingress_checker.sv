@@ -14,7 +14,10 @@ module ro_ingress_checker
     input logic packet_open,
     input logic packet_drop,
     input logic room_for_packet,
-    input logic s1_hold,
+    input logic [1:0] pending_count,
+    input logic write_request,
+    input logic skid_busy,
+    input logic fbuf_ing_write_stall_s1,
     input count_t fbuf_free_count,
     input logic ing_fbuf_write_valid_s1,
     // only the marks and lengths of these are checked
@@ -107,12 +110,29 @@ module ro_ingress_checker
     xbar_ready |-> packet_open || packet_drop || room_for_packet);
 
   a_ready_skid :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_hold |-> !xbar_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count >= 2'd2 |-> !xbar_ready);
 
-  // every write has a free entry
+  // stage 1 slots and the write stall
+  a_skid_behind_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_busy |-> write_request);
+
+  a_skid_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) xbar_valid && xbar_ready |-> !skid_busy);
+
+  a_write_follows_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_fbuf_write_valid_s1 == (write_request && !fbuf_ing_write_stall_s1));
+
+  a_stalled_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_request && fbuf_ing_write_stall_s1 |=> write_request && $stable(
+      ing_fbuf_write_s1
+  ));
+
+  // every owed write has a free entry
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_fbuf_write_valid_s1 |-> fbuf_free_count > (s1_hold ? count_t'(1) : count_t'(0)));
+    write_request |-> fbuf_free_count >= count_t'(pending_count));
 
   // one packet open at a time
   a_head_starts_packet :
@@ -173,7 +193,10 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .packet_open               (packet_open),
     .packet_drop               (packet_drop),
     .room_for_packet           (buf_room[0]),
-    .s1_hold                   (s1_hold),
+    .pending_count             (pending_count_s1),
+    .write_request             (write_request_s1),
+    .skid_busy                 (skid_busy_s1),
+    .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
     .fbuf_free_count           (fbuf_free_count),
     .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
     .ing_fbuf_write_s1         (ing_fbuf_write_s1),

@@ -22,6 +22,7 @@ module tb_fbuf;
   logic ing_fbuf_write_valid_s1;
   buf_write_t ing_fbuf_write_s1;
   addr_t fbuf_ing_write_addr_s1;
+  logic fbuf_ing_write_stall_s1;
   count_t fbuf_free_count;
   logic sched_fbuf_append_valid_s2;
   pq_append_t sched_fbuf_append_s2;
@@ -47,6 +48,7 @@ module tb_fbuf;
       .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
       .ing_fbuf_write_s1         (ing_fbuf_write_s1),
       .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+      .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
       .fbuf_free_count           (fbuf_free_count),
       .sched_fbuf_append_valid_s2(sched_fbuf_append_valid_s2),
       .sched_fbuf_append_s2      (sched_fbuf_append_s2),
@@ -104,6 +106,7 @@ module tb_fbuf;
   addr_t flit_addr[$];
   int flit_position[$];
   int flit_cycle[$];
+  int flit_granted[$];
   int packet_first[$];
   int packet_length[$];
 
@@ -120,6 +123,9 @@ module tb_fbuf;
   int arrival_packet;
   addr_t arrival_addr;
   int inject_flit;
+  int held_flit;
+  bit held_poison;
+  bit held_stomp;
 
   // phase settings
   phase_e phase;
@@ -140,6 +146,11 @@ module tb_fbuf;
   int write_budget;
   int head_gap;
   int head_gap_left;
+  int pop_first;
+  bit pattern_on;
+  bit pattern_long;
+  int pattern_short_flow;
+  int pattern_long_flow;
 
   // results
   int errors;
@@ -154,7 +165,8 @@ module tb_fbuf;
   int own_successor;
   int pop_empty_appended;
   int pop_one_appended;
-  int blocked_reads;
+  int stalled_writes;
+  int lost_reads;
   int single_injected;
   int double_injected;
   int single_seen;
@@ -204,6 +216,8 @@ module tb_fbuf;
     fixed_flow = -1;
     fixed_length = 0;
     pop_only = -1;
+    pop_first = -1;
+    pattern_on = 1'b0;
     write_budget = -1;
     head_gap = 0;
     head_gap_left = 0;
@@ -293,6 +307,11 @@ module tb_fbuf;
     if (fixed_flow >= 0) begin
       flow = flow_t'(fixed_flow);
     end
+    if (pattern_on) begin
+      flow = flow_t'(pattern_long ? pattern_long_flow : pattern_short_flow);
+      length = pattern_long ? 3 : 1;
+      pattern_long = !pattern_long;
+    end
     packet_first.push_back(flit_data.size());
     packet_length.push_back(length);
     for (int position = 0; position < length; position++) begin
@@ -307,17 +326,27 @@ module tb_fbuf;
       flit_addr.push_back('0);
       flit_position.push_back(position);
       flit_cycle.push_back(0);
+      flit_granted.push_back(0);
     end
     return packet;
   endfunction
 
-  // ingress: one packet open at a time, a head only with MAX_PKT_LEN entries free
+  // ingress: one packet open at a time, a head only with MAX_PKT_LEN entries free, and a stalled
+  // flit offered again in the next cycle
   task automatic drive_write(output int flit);
     bit poison;
     bit stomp;
     flit = -1;
     ing_fbuf_write_valid_s1 = 1'b0;
     ing_fbuf_write_s1 = '0;
+    if (held_flit >= 0) begin
+      flit = held_flit;
+      poison = held_poison;
+      stomp = held_stomp;
+      held_flit = -1;
+      offer_write(flit, poison, stomp);
+      return;
+    end
     if (chance(gap_percent) || write_budget == 0) begin
       return;
     end
@@ -343,7 +372,10 @@ module tb_fbuf;
     poison = chance(inject_percent / 2);
     stomp = chance(inject_percent / 2);
     flit_marked[flit] = poison || stomp;
-    ing_fbuf_write_valid_s1 = 1'b1;
+    offer_write(flit, poison, stomp);
+  endtask
+
+  task automatic offer_write(inout int flit, input bit poison, input bit stomp);
     ing_fbuf_write_s1 = '{
         data: flit_data[flit],
         flow : flit_flow[flit],
@@ -352,6 +384,15 @@ module tb_fbuf;
         poison: poison,
         stomp: stomp
     };
+    if (fbuf_ing_write_stall_s1) begin
+      stalled_writes++;
+      held_flit = flit;
+      held_poison = poison;
+      held_stomp = stomp;
+      flit = -1;
+    end else begin
+      ing_fbuf_write_valid_s1 = 1'b1;
+    end
   endtask
 
   // scheduler: the append is applied before the pop, and a pop only with need
@@ -371,7 +412,12 @@ module tb_fbuf;
     if (candidates.size() == 0) begin
       return;
     end
-    if (sched_fbuf_append_valid_s2 && chance(
+    if (pop_first >= 0 && flow_queue[pop_first].size() != 0) begin
+      candidates = '{pop_first};
+    end
+    if (candidates.size() == 1) begin
+      flow = candidates[0];
+    end else if (sched_fbuf_append_valid_s2 && chance(
             50
         ) && (pop_only < 0 || int'(sched_fbuf_append_s2.flow) == pop_only)) begin
       flow = int'(sched_fbuf_append_s2.flow);
@@ -457,6 +503,11 @@ module tb_fbuf;
       if (fbuf_pkt_end_valid_s3) begin
         fail("packet end without a read");
       end
+      // the read engine needs a cycle after the grant and two after the write of a flit
+      if (egr_fbuf_read_ok && read_order.size() != 0 && flit_written[read_order[0]] &&
+          cycles >= flit_cycle[read_order[0]] + 2 && cycles > flit_granted[read_order[0]]) begin
+        lost_reads++;
+      end
       return;
     end
     if (!egr_fbuf_read_ok) begin
@@ -534,8 +585,6 @@ module tb_fbuf;
       inject_flit = -1;
     end
 
-    drive_write(flit);
-
     sched_fbuf_append_valid_s2 = arrival_valid;
     sched_fbuf_append_s2 = '0;
     if (arrival_valid) begin
@@ -561,16 +610,13 @@ module tb_fbuf;
     end
 
     #1;
+    drive_write(flit);
     drive_pop();
 
     #1;
     expected_free = BUF_FLITS - written + issued;
     if (int'(fbuf_free_count) != expected_free) begin
       fail($sformatf("free count %0d, expected %0d", fbuf_free_count, expected_free));
-    end
-
-    if (u_dut.read_want_valid && egr_fbuf_read_ok && u_dut.read_blocked) begin
-      blocked_reads++;
     end
 
     if (sched_fbuf_pop_valid_s2) begin
@@ -593,6 +639,7 @@ module tb_fbuf;
       packet = flow_queue[sched_fbuf_pop_flow_s2].pop_front();
       for (int position = 0; position < packet_length[packet]; position++) begin
         read_order.push_back(packet_first[packet] + position);
+        flit_granted[packet_first[packet]+position] = cycles;
       end
     end
 
@@ -638,23 +685,18 @@ module tb_fbuf;
         link_order.size() == 0 && !fbuf_egr_flit_valid_s5;
   endfunction
 
-  // The read engine holds a flit of bank 0 unread while 1-flit packets of another flow fill the
-  // other banks. A 2-flit packet then waits two cycles between its flits, so its head is read and
-  // freed before its tail is written, and the tail is allocated the address the head just left.
+  // The buffer is filled but for one entry, which the head of a 2-flit packet takes. Its tail
+  // comes two cycles later and waits until the read of the head frees that entry again.
   task automatic run_own_successor();
     int successors_before;
     successors_before = own_successor;
     set_phase(PHASE_SCRIPT);
     pop_only = 0;
-    fixed_flow = 0;
+    fixed_flow = NUM_FLOWS - 1;
     fixed_length = 1;
-    write_budget = 1;
-    repeat (4) step();
-    fixed_flow   = NUM_FLOWS - 1;
-    write_budget = BUF_FLITS - BANK_DEPTH;
-    repeat (BUF_FLITS) step();
+    write_budget = BUF_FLITS - 1;
+    repeat (BUF_FLITS + 4) step();
     read_percent = 100;
-    repeat (4) step();
     fixed_flow = 0;
     fixed_length = 2;
     head_gap = 2;
@@ -666,6 +708,85 @@ module tb_fbuf;
     pop_only = -1;
     write_budget = 0;
     repeat (BUF_FLITS + 8) step();
+  endtask
+
+  task automatic write_all();
+    for (int guard = 0; write_budget != 0 || open_valid || held_flit >= 0; guard++) begin
+      if (guard == 4 * BUF_FLITS) begin
+        fail($sformatf("%0d flits still to write", write_budget));
+        break;
+      end
+      step();
+    end
+  endtask
+
+  // Bank concentration. With reads and grants held, 1-flit packets of flow A land in bank 0 and 3-flit
+  // packets of flow B in banks 1 to 3 until MAX_PKT_LEN entries are free. A is then read alone
+  // from bank 0 while B fills the other banks, so every free entry ends up in bank 0, and a packet
+  // of MAX_PKT_LEN flits is written while A still waits there.
+  task automatic run_bank_concentration();
+    localparam int FlowA = 1;
+    localparam int FlowB = 2;
+    localparam int FlowLong = 3;
+    int lost_before;
+    int stalled_before;
+    int start_cycle;
+    int long_head;
+    int long_packet;
+    int long_written;
+    lost_before = lost_reads;
+    stalled_before = stalled_writes;
+    set_phase(PHASE_SCRIPT);
+    pop_percent = 0;
+    pattern_on = 1'b1;
+    pattern_long = 1'b0;
+    pattern_short_flow = FlowA;
+    pattern_long_flow = FlowB;
+    write_budget = BUF_FLITS - MAX_PKT_LEN;
+    write_all();
+    repeat (2) step();
+    for (int flit = 0; flit < flit_data.size(); flit++) begin
+      if (int'(flit_flow[flit]) == FlowA && flit_addr[flit][ADDR_W-1-:BANK_W] != '0) begin
+        fail($sformatf("flit %0d of flow A in bank %0d", flit, flit_addr[flit][ADDR_W-1-:BANK_W]));
+      end
+    end
+    if (int'(fbuf_free_count) != MAX_PKT_LEN) begin
+      fail($sformatf("%0d entries free after the fill", fbuf_free_count));
+    end
+
+    start_cycle = cycles;
+    pattern_on = 1'b0;
+    read_percent = 100;
+    pop_percent = 100;
+    pop_first = FlowA;
+    fixed_flow = FlowB;
+    fixed_length = 3;
+    write_budget = 3 * MAX_PKT_LEN / NUM_BANKS;
+    write_all();
+
+    long_head = flit_data.size();
+    long_packet = packet_first.size();
+    fixed_flow = FlowLong;
+    fixed_length = MAX_PKT_LEN;
+    write_budget = MAX_PKT_LEN;
+    write_all();
+    long_written = cycles;
+
+    write_budget = 0;
+    pop_first = -1;
+    for (int guard = 0; guard < 4 * BUF_FLITS && !all_done(); guard++) step();
+    $display("MEASURE bank concentration: %0d read cycles lost, %0d writes stalled",
+             lost_reads - lost_before, stalled_writes - stalled_before);
+    $display("MEASURE bank concentration: long packet written in %0d cycles from its head",
+             long_written - flit_cycle[long_head] + 1);
+    $display("MEASURE bank concentration: %0d flits read in %0d cycles", issued,
+             cycles - start_cycle);
+    if (packet_length[long_packet] != MAX_PKT_LEN) begin
+      fail("long packet not built");
+    end
+    if (lost_reads != lost_before) begin
+      fail($sformatf("%0d read cycles lost to bank conflicts", lost_reads - lost_before));
+    end
   endtask
 
   task automatic check_codec(logic [CODE_W-1:0] error, bit expect_corrected,
@@ -728,6 +849,7 @@ module tb_fbuf;
     open_valid = 1'b0;
     arrival_valid = 1'b0;
     inject_flit = -1;
+    held_flit = -1;
     burst_on = 1'b1;
     errors = 0;
     cycles = 0;
@@ -745,7 +867,11 @@ module tb_fbuf;
       "fbuf_corner": begin
         run_own_successor();
       end
+      "fbuf_bank": begin
+        run_bank_concentration();
+      end
       default: begin
+        run_bank_concentration();
         run_own_successor();
         run_phase(PHASE_LONE, 1000);
         run_phase(PHASE_LONE_GAPS, 1000);
@@ -786,19 +912,21 @@ module tb_fbuf;
     if (lone_cycles > 0 && lone_sent * 100 < lone_cycles * 90) begin
       fail($sformatf("lone flow sent %0d flits in %0d cycles", lone_sent, lone_cycles));
     end
-    if (test != "fbuf_corner" && test != "fbuf_secded" && (pop_empty_appended == 0 || pop_one_appended == 0 ||
+    if (test != "fbuf_corner" && test != "fbuf_secded" && test != "fbuf_bank" &&
+        (pop_empty_appended == 0 || pop_one_appended == 0 ||
                                   cut_through == 0 || next_cycle_reads == 0)) begin
       fail("same-cycle append and pop or cut-through not exercised");
     end
-    if (test == "fbuf_random" && (blocked_reads == 0 || single_seen == 0 || double_seen == 0 ||
+    if (test == "fbuf_random" && (stalled_writes == 0 || single_seen == 0 || double_seen == 0 ||
                                 marked_seen == 0)) begin
-      fail("blocked reads, ECC errors or marked flits not exercised");
+      fail("stalled writes, ECC errors or marked flits not exercised");
     end
 
     $display("MEASURE flits %0d written %0d sent in %0d cycles", written, sent, cycles);
     $display("MEASURE lone flow %0d flits in %0d cycles", lone_sent, lone_cycles);
-    $display("MEASURE cut-through %0d, pop of appended %0d/%0d, blocked reads %0d", cut_through,
-             pop_empty_appended, pop_one_appended, blocked_reads);
+    $display("MEASURE cut-through %0d, pop of appended %0d/%0d", cut_through, pop_empty_appended,
+             pop_one_appended);
+    $display("MEASURE stalled writes %0d, read cycles lost %0d", stalled_writes, lost_reads);
     $display(
         "MEASURE reads in the cycle after the write %0d, flits at the address of their predecessor %0d",
         next_cycle_reads, own_successor);

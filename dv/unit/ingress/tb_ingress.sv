@@ -34,6 +34,7 @@ module tb_ingress;
   logic ing_fbuf_write_valid_s1;
   buf_write_t ing_fbuf_write_s1;
   addr_t fbuf_ing_write_addr_s1;
+  logic fbuf_ing_write_stall_s1;
   count_t fbuf_free_count;
   logic ing_sched_lookup_valid_s1;
   flow_t ing_sched_lookup_flow_s1;
@@ -52,6 +53,8 @@ module tb_ingress;
   addr_t write_addr_q;
   count_t free_q;
   count_t free_release;
+  int stall_percent;
+  logic stall_now;
 
   // scoreboard
   buf_write_t expected_writes[$];
@@ -93,6 +96,7 @@ module tb_ingress;
       .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
       .ing_fbuf_write_s1         (ing_fbuf_write_s1),
       .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+      .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
       .fbuf_free_count           (fbuf_free_count),
       .ing_sched_lookup_valid_s1 (ing_sched_lookup_valid_s1),
       .ing_sched_lookup_flow_s1  (ing_sched_lookup_flow_s1),
@@ -110,7 +114,12 @@ module tb_ingress;
 
   // stub buffer: address counter and registered free count
   assign fbuf_ing_write_addr_s1 = write_addr_q;
+  assign fbuf_ing_write_stall_s1 = stall_now;
   assign fbuf_free_count = free_q;
+
+  always @(negedge clk) begin
+    stall_now <= int'($urandom % 100) < stall_percent;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -672,9 +681,50 @@ module tb_ingress;
     check_count("flows off after the cap test", $countones(xbar_xoff), 0);
   endtask
 
+  // writes held back by the buffer: flits keep their order, the stomp flit of a missing tail
+  // stays ahead of its head, and ready drops only while two writes are owed
+  task automatic test_write_stall();
+    int baseline;
+    int stalls;
+    int missing;
+    int guard;
+    baseline = count_missing_tail;
+    stalls = stall_cycles;
+    missing = 0;
+    stall_percent = 50;
+    for (int round = 0; round < 300; round++) begin
+      if ($urandom % 8 == 0) begin
+        open_and_stomp(flow_of(round));
+        missing++;
+      end
+      send_packet(flow_of(round + 1), 1 + int'($urandom % MAX_PKT_LEN));
+      if ($urandom % 4 == 0) idle(int'($urandom % 3));
+      if (int'(fbuf_free_count) < 3 * MAX_PKT_LEN) begin
+        idle(0);
+        guard = 0;
+        while (expected_writes.size() != 0 && guard < 100) begin
+          @(negedge clk);
+          guard++;
+        end
+        release_all();
+      end
+    end
+    stall_percent = 0;
+    drain();
+    check_count("missing tails under write stalls", count_missing_tail - baseline, missing);
+    if (stall_cycles == stalls) begin
+      $error("write stalls never held the crossbar");
+      errors++;
+    end
+    reports.delete();
+    release_all();
+  endtask
+
   initial begin
     clk = 1'b0;
     errors = 0;
+    stall_percent = 0;
+    stall_now = 1'b0;
     write_total = 0;
     packet_flits = 0;
     head_written_q = 1'b0;
@@ -718,6 +768,8 @@ module tb_ingress;
     test_backpressure();
     $display("%0t: cap_sweep", $time);
     test_cap_sweep();
+    $display("%0t: write_stall", $time);
+    test_write_stall();
     $display("%0t: cap_exact", $time);
     test_cap_exact();
 
