@@ -47,6 +47,7 @@ module ro_tm
   logic ing_fbuf_write_valid_s1;
   buf_write_t ing_fbuf_write_s1;
   addr_t fbuf_ing_write_addr_s1;
+  logic fbuf_ing_write_stall_s1;
   count_t fbuf_free_count;
   logic ing_sched_lookup_valid_s1;
   flow_t ing_sched_lookup_flow_s1;
@@ -116,6 +117,7 @@ module ro_tm
     .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
     .ing_fbuf_write_s1         (ing_fbuf_write_s1),
     .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
+    .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
     .fbuf_free_count           (fbuf_free_count),
     .ing_sched_lookup_valid_s1 (ing_sched_lookup_valid_s1),
     .ing_sched_lookup_flow_s1  (ing_sched_lookup_flow_s1),
@@ -138,6 +140,7 @@ module ro_tm
     .ing_fbuf_write_valid_s1    (ing_fbuf_write_valid_s1),
     .ing_fbuf_write_s1          (ing_fbuf_write_s1),
     .fbuf_ing_write_addr_s1     (fbuf_ing_write_addr_s1),
+    .fbuf_ing_write_stall_s1    (fbuf_ing_write_stall_s1),
     .fbuf_free_count            (fbuf_free_count),
     .sched_fbuf_append_valid_s2 (sched_fbuf_append_valid_s2),
     .sched_fbuf_append_s2       (sched_fbuf_append_s2),
