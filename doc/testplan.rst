@@ -4,21 +4,24 @@ Runoff-TM test plan
 The top-level testbench (module ``ro_tm_tb``) drives ``ro_tm`` through its ports only. A
 crossbar model sends contiguous packets from a pending list with random valid gaps, holds a flit
 while ``xbar_ready`` is low and starts a head only if the flow's ``xbar_xoff`` was low
-``XOFF_LAG`` cycles earlier. A receiver model returns one credit per flit after a programmable
-delay, with hold and stall windows, and acknowledges flits after the rest of the 48-cycle loop.
-An APB driver and monitor complete every access and check its single wait state. Every port is
+``XOFF_LAG`` cycles earlier. A receiver model returns one credit per flit slot after a
+programmable delay, with hold and stall windows, and acknowledges flits after the rest of the
+48-cycle loop. It follows the go-back-N rules of the specification (see "Link layer" below). An
+APB driver and monitor complete every access and check its single wait state. Every port is
 sampled at the falling clock edge and passed to the reference model once per cycle.
 
 The testbench also checks the link on its own, independently of the reference model:
 
-* every flit has the next sequence number and a correct CRC, and the fields are zero while
-  ``link_valid`` is low;
+* every new flit has the next sequence number and a correct CRC, every replayed flit equals its
+  first transmission, and the fields are zero while ``link_valid`` is low;
+* a flit follows the previous one with the next sequence number, at most ``REPLAY_DEPTH`` behind
+  it, or ahead of it over acknowledged flits only;
 * at most ``LINK_CREDITS`` flits are held downstream and at most ``REPLAY_DEPTH`` are
   unacknowledged;
 * inside a packet the link idles no more than two cycles in a row while the next flit has been
-  stored and a credit and a replay slot have been free for 5 cycles;
-* each flow's packets arrive in order with the data, length, head, tail and stomp marks that its
-  crossbar transfers call for;
+  stored and a credit and a replay slot have been free for 5 cycles, unless a replay may run;
+* each flow's packets arrive at the receiver in order with the data, length, head, tail and
+  stomp marks that its crossbar transfers call for;
 * ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits within the timing
   of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
@@ -151,6 +154,31 @@ Tests
    * - ``fairness_err``
      - the ERR counterexample, a 9-flit and 10-flit pair after idle gaps against 1-flit packets
      - passes
+   * - ``replay_nak``
+     - four link flits damaged under full load, one NAK and one replay each, recovery measured
+     - fails in the reference model (known issue)
+   * - ``replay_lost_ack``
+     - every ACK lost for 1, 20, 60 and 120 cycles under full load, recovery measured
+     - passes
+   * - ``replay_damaged_ack``
+     - every ACK damaged for 1, 20, 60 and 120 cycles under full load, recovery measured
+     - passes
+   * - ``replay_timeout``
+     - the last ACK of a transfer lost, the timer replays after 256 and after 100 cycles, log
+     - fails in the reference model (known issue)
+   * - ``replay_nak_during``
+     - a replayed flit damaged and its NAK taken while the replay waits for credits
+     - fails in the reference model (known issue)
+   * - ``replay_window_full``
+     - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent
+     - fails in the reference model (known issue)
+   * - ``replay_credits``
+     - credits withheld during a replay for longer than the replay timeout, no timer replay
+     - fails in the reference model (known issue)
+   * - ``random_link``
+     - the random load with damaged link flits (1 to 8 per 1,000), lost and damaged acknowledges
+       and the ACK repeat on or off
+     - fails in the reference model (known issue)
 
 Measured results
 ----------------
@@ -179,6 +207,64 @@ Measured results
    * - GRFB, ERR counterexample, 200 pairs
      - at most 96
      - 68
+
+Link layer
+~~~~~~~~~~
+
+The receiver model keeps the sequence number e that it expects next. A flit with a good CRC and
+``seq`` = e is accepted and passed to the scoreboard, and an ACK of e-1 is queued. A damaged flit
+or a flit after a gap is discarded with a NAK of e, unless a NAK of e is still pending. A copy of
+an accepted flit is discarded and answers with an ACK of e-1. Damage is decided by the testbench
+on the wire, either for chosen flits (a new flit or a given retransmission of it) or at random.
+Acknowledges leave in the order they were queued, after the rest of the loop, and ACKs that are
+due together are merged. While the port has not taken the last ACK and no acknowledge is in
+flight, the receiver repeats that ACK every 64 cycles, so a lost ACK costs no timer replay. The
+``replay_timeout`` test turns the repeat off.
+
+Replays are predicted exactly in the directed tests, where each NAK starts one replay. The
+``replay`` and ``replay_timeout`` counters are not compared where a NAK or an unrepeated ACK may
+be lost.
+
+After a link event the test waits for full rate, which is 32 accepted new flits in consecutive
+cycles under a load of 8 flows with 1- to 3-flit packets. The time from the event to the first
+of those flits is printed as ``MEASURE recovery <cycles> event <name>`` and must be at most 200
+cycles. The event is the damaged flit for ``nak``, the end of the outage for ``lost_ack`` and
+``damaged_ack``, the first replayed flit for ``timeout`` and ``window_full``, and the return of
+credits for ``nak_during_replay`` and ``credits``. At the proof size four credits cannot carry
+full rate, so a run there needs only 32 accepted new flits and the limit is not applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Recovery (full size)
+     - Recovery (proof size)
+   * - ``nak``
+     - 96
+     - 26 to 28
+   * - ``lost_ack`` (1 to 120 cycles)
+     - 1 to 56
+     - 15 to 70
+   * - ``damaged_ack`` (1 to 120 cycles)
+     - 1 to 56
+     - 15 to 70
+   * - ``timeout``
+     - 12 to 17
+     - 22
+   * - ``nak_during_replay``
+     - 50 to 52
+     - 23 to 25
+   * - ``window_full``
+     - 148
+     - 162
+   * - ``credits``
+     - 44 to 45
+     - 20
+
+The figures were taken with the reference model switched off, because it does not follow replays
+yet. The replay timer started the replay 260 cycles after the last accepted acknowledge with
+``REPLAY_TIMEOUT`` at 256, and 104 to 105 cycles after it at 100, within the 10 cycles that the
+test allows for the start and the read pipeline. With the window full, all 64 flits were resent.
 
 Utilization
 ~~~~~~~~~~~
@@ -318,5 +404,6 @@ Not covered
 -----------
 
 ECC errors in the buffer and the replay buffer, flowtab parity errors, the stall watchdog and
-quarantine cannot be reached from the ports and are left to the unit testbenches. The NAK replay
-is not built, so the receiver model never expects a replayed flit.
+quarantine cannot be reached from the ports and are left to the unit testbenches. A copy with an
+uncorrectable error in the replay buffer (sent with its CRC inverted) and the ``NAK_LIMIT``
+shutdown of the link are not tested at the top level.

@@ -43,8 +43,10 @@ package ro_tb_pkg;
   localparam int CntParityError = 9;
   localparam int CntOverlength = 10;
   localparam int CntMissingTail = 11;
+  localparam int CntReplay = 16;
   localparam int CntNak = 17;
   localparam int CntAckDamaged = 18;
+  localparam int CntReplayTimeout = 19;
 
   function automatic logic [15:0] counter_addr(int index);
     return RegCounterBase + 16'(unsigned'(4 * index));

@@ -23,6 +23,16 @@ module ro_tm_tb;
   // a flit transferred in t may leave in t + 5, one more cycle and two idle cycles for bank conflicts
   localparam longint ArrivalSlack = 6;
   localparam int StallTolerance = 2;
+  // full rate after a link event means this many accepted new flits in a row
+  localparam int RecoveryRun = 32;
+  localparam longint RecoveryLimit = 200;
+  // the progress check rests while a replay may run and for a few cycles after it
+  localparam longint ReplayQuietCycles = 8;
+  localparam longint AckRepeatCycles = 64;
+  localparam longint RecoveryWait = 3000;
+  localparam int SlowCreditDelay = 400;
+  // the timer expires, the replay starts the cycle after and its first flit leaves 6 cycles later
+  localparam longint TimeoutSlack = 10;
   localparam real UtilizationTarget = 0.99;
   // the scheduler sees a head 2 cycles after its transfer and reads 3 cycles ahead of the link,
   // so a link-side GRFB may exceed the theorem by the flits of these 5 cycles
@@ -154,14 +164,10 @@ module ro_tm_tb;
   bit rx_hold;
   longint rx_stall_until;
   longint rx_credit_due[$];
-  longint rx_ack_due_cycle[$];
-  longint rx_ack_due_index[$];
-  longint rx_ack_ready;
   longint rx_ack_last;
   longint rx_flits;
   longint rx_acked;
   int rx_outstanding;
-  seq_t rx_seq;
   bit rx_nak_request;
   logic [CREDIT_RETURN_W-1:0] rx_next_credit;
   bit rx_next_ack_valid;
@@ -170,6 +176,49 @@ module ro_tm_tb;
   longint rx_next_ack_index;
   bit rx_ack_good;
   longint rx_ack_index;
+  bit rx_ack_nak;
+  bit rx_next_ack_nak;
+
+  // go-back-N receiver, indices count new flits since reset
+  longint rx_expected;
+  bit rx_nak_pending;
+  bit rx_ack_block;
+  bit rx_ack_damage_all;
+  bit rx_ack_repeat;
+  longint rx_ack_repeat_last;
+  int rx_corrupt_permille;
+  longint rx_corrupt_index[$];
+  int rx_corrupt_copy[$];
+  string rx_corrupt_event[$];
+  int rx_corrupt_hits;
+  longint rx_last_ack_taken;
+  longint ack_queue_due[$];
+  bit ack_queue_nak[$];
+  longint ack_queue_index[$];
+  longint ack_queue_last_due;
+  bit ack_ready_nak[$];
+  longint ack_ready_index[$];
+
+  // link flits as the port first sent them
+  longint tx_new;
+  longint tx_copy_base;
+  link_flit_t tx_copy[$];
+  int tx_copies_seen[$];
+  longint tx_send_cycle[$];
+  longint tx_last_index;
+  bit tx_seen;
+  int tx_new_length;
+  bit tx_replay_seen;
+  longint tx_first_replay_cycle;
+  longint tx_replayed;
+  longint replay_quiet_until;
+  bit replay_counts_exact;
+
+  // recovery to full rate after a link event
+  string recovery_event;
+  longint recovery_cycle;
+  int full_run;
+  longint recovery_worst;
 
   // per-flow flit counts behind xoff, cumulative, at the current cycle and delayed
   bit xoff_check;
@@ -230,7 +279,8 @@ module ro_tm_tb;
   endfunction
 
   function automatic void end_test();
-    $display("cycles simulated: %0d", cycle);
+    $display("cycles simulated: %0d, link flits %0d of which %0d replayed", cycle, link_flits,
+             tx_replayed);
     model.final_report();
     errors += int'(model.error_count());
     if (errors == 0) begin
@@ -300,16 +350,34 @@ module ro_tm_tb;
     acked_usable  = 0;
     link_idle_run = 0;
     rx_credit_due.delete();
-    rx_ack_due_cycle.delete();
-    rx_ack_due_index.delete();
-    rx_ack_ready = -1;
     rx_ack_last = -1000;
     rx_flits = 0;
     rx_acked = 0;
     rx_outstanding = 0;
-    rx_seq = '0;
     rx_nak_request = 1'b0;
     rx_stall_until = 0;
+    rx_expected = 0;
+    rx_nak_pending = 1'b0;
+    rx_ack_repeat_last = 0;
+    rx_corrupt_index.delete();
+    rx_corrupt_copy.delete();
+    rx_corrupt_event.delete();
+    rx_last_ack_taken = 0;
+    ack_queue_due.delete();
+    ack_queue_nak.delete();
+    ack_queue_index.delete();
+    ack_queue_last_due = 0;
+    ack_ready_nak.delete();
+    ack_ready_index.delete();
+    tx_new = 0;
+    tx_copy_base = 0;
+    tx_copy.delete();
+    tx_copies_seen.delete();
+    tx_send_cycle.delete();
+    tx_seen = 1'b0;
+    tx_new_length = 0;
+    replay_quiet_until = 0;
+    full_run = 0;
   endfunction
 
   function automatic void receiver_defaults();
@@ -318,6 +386,10 @@ module ro_tm_tb;
     rx_ack_interval = 4;
     rx_ack_damage_percent = 0;
     rx_ack_drop_percent = 0;
+    rx_ack_block = 1'b0;
+    rx_ack_damage_all = 1'b0;
+    rx_ack_repeat = 1'b1;
+    rx_corrupt_permille = 0;
     rx_stall_permille = 0;
     rx_stall_max = 50;
     rx_hold = 1'b0;
@@ -356,12 +428,109 @@ module ro_tm_tb;
     end
   endfunction
 
-  // receiver side checks of one link flit
-  function automatic void receive_flit();
-    if (link_flit.seq !== rx_seq)
-      tb_error($sformatf("link seq %0d, expected %0d", link_flit.seq, rx_seq));
-    rx_seq = link_flit.seq + 1'b1;
-    if (link_flit.crc !== link_crc(link_flit))
+  function automatic void queue_acknowledge(bit nak, longint index);
+    // one channel, so a shorter delay set by a test never lets an acknowledge overtake another
+    longint due = cycle + longint'(rx_ack_delay);
+    if (due < ack_queue_last_due) due = ack_queue_last_due;
+    ack_queue_last_due = due;
+    ack_queue_due.push_back(due);
+    ack_queue_nak.push_back(nak);
+    ack_queue_index.push_back(index);
+  endfunction
+
+  function automatic bit corrupt_on_wire(longint index, int copy);
+    foreach (rx_corrupt_index[k]) begin
+      if (rx_corrupt_index[k] == index && rx_corrupt_copy[k] == copy) begin
+        if (rx_corrupt_event[k] != "") mark_event(rx_corrupt_event[k]);
+        rx_corrupt_hits++;
+        rx_corrupt_index.delete(k);
+        rx_corrupt_copy.delete(k);
+        rx_corrupt_event.delete(k);
+        return 1'b1;
+      end
+    end
+    return rx_corrupt_permille > 0 && int'($urandom_range(999, 0)) < rx_corrupt_permille;
+  endfunction
+
+  // a new flit carries the next sequence number, a replayed one repeats an earlier flit
+  function automatic longint classify_flit(output bit replayed, output bit damaged_copy);
+    int ahead = int'(seq_t'(link_flit.seq - seq_t'(tx_new)));
+    longint index;
+    link_flit_t first;
+    replayed = 1'b0;
+    damaged_copy = 1'b0;
+    if (ahead == 0) begin
+      if (tx_new + 1 - rx_acked > longint'(REPLAY_DEPTH))
+        tb_error($sformatf(
+                 "%0d flits unacknowledged, at most %0d", tx_new + 1 - rx_acked, REPLAY_DEPTH));
+      tx_copy.push_back(link_flit);
+      tx_copies_seen.push_back(1);
+      tx_send_cycle.push_back(cycle);
+      tx_new++;
+      return tx_new - 1;
+    end
+    index = tx_new - longint'(1 << SEQ_W) + longint'(ahead);
+    if (ahead < (1 << SEQ_W) - REPLAY_DEPTH || index < tx_copy_base) begin
+      tb_error($sformatf(
+               "link seq %0d is neither the next new flit %0d nor a recent one",
+               link_flit.seq,
+               seq_t'(tx_new)
+               ));
+      return -1;
+    end
+    replayed = 1'b1;
+    first = tx_copy[index-tx_copy_base];
+    tx_copies_seen[index-tx_copy_base]++;
+    if (link_flit.crc === ~first.crc) begin
+      damaged_copy = 1'b1;
+      first.crc = link_flit.crc;
+    end
+    if (link_flit !== first)
+      tb_error($sformatf("replayed flit seq %0d differs from its first transmission", link_flit.seq
+               ));
+    return index;
+  endfunction
+
+  // receiver side checks of one link flit, returns 1 for a flit that the receiver accepts
+  function automatic bit receive_flit(output bit replayed);
+    bit damaged_copy;
+    bit damaged;
+    int behind;
+    longint index;
+
+    // every flit slot returns its credit, accepted or not
+    rx_outstanding++;
+    if (rx_outstanding > LINK_CREDITS)
+      tb_error($sformatf("%0d flits held downstream, only %0d credits", rx_outstanding, LINK_CREDITS
+               ));
+    rx_credit_due.push_back(cycle + longint'(rx_credit_delay));
+    rx_flits++;
+
+    index = classify_flit(replayed, damaged_copy);
+    if (index < 0) return 1'b0;
+
+    // after the previous flit: the next one, a replay start, or a jump over acknowledged flits
+    if (tx_seen && index != tx_last_index + 1 && index > tx_last_index && index > rx_acked)
+      tb_error(
+          $sformatf(
+          "seq %0d follows seq %0d over unacknowledged flits", link_flit.seq, seq_t'(tx_last_index)
+          ));
+    if (tx_seen && index < tx_last_index - longint'(REPLAY_DEPTH))
+      tb_error($sformatf("seq %0d is too far behind seq %0d", link_flit.seq, seq_t'(tx_last_index)
+               ));
+    tx_seen = 1'b1;
+    tx_last_index = index;
+    if (replayed) begin
+      tx_replayed++;
+      replay_quiet_until = cycle + ReplayQuietCycles;
+      if (!tx_replay_seen) tx_first_replay_cycle = cycle;
+      tx_replay_seen = 1'b1;
+    end else begin
+      note_new_flit();
+    end
+
+    damaged = damaged_copy || corrupt_on_wire(index, tx_copies_seen[index-tx_copy_base]);
+    if (!damaged_copy && link_flit.crc !== link_crc(link_flit))
       tb_error($sformatf(
                "link crc %08h, expected %08h (seq %0d)",
                link_flit.crc,
@@ -370,17 +539,51 @@ module ro_tm_tb;
                ),
                link_flit.seq
                ));
-    rx_outstanding++;
-    if (rx_outstanding > LINK_CREDITS)
-      tb_error($sformatf("%0d flits held downstream, only %0d credits", rx_outstanding, LINK_CREDITS
-               ));
-    if (rx_flits + 1 - rx_acked > longint'(REPLAY_DEPTH))
-      tb_error($sformatf(
-               "%0d flits unacknowledged, at most %0d", rx_flits + 1 - rx_acked, REPLAY_DEPTH));
-    rx_credit_due.push_back(cycle + longint'(rx_credit_delay));
-    rx_ack_due_cycle.push_back(cycle + longint'(rx_ack_delay));
-    rx_ack_due_index.push_back(rx_flits);
-    rx_flits++;
+
+    // the receiver's rules
+    behind = int'(seq_t'(seq_t'(rx_expected) - link_flit.seq));
+    if (damaged) begin
+      replay_quiet_until = cycle + ReplayQuietCycles;
+      if (!rx_nak_pending) queue_acknowledge(1'b1, rx_expected);
+      rx_nak_pending = 1'b1;
+      return 1'b0;
+    end
+    if (behind == 0) begin
+      rx_expected++;
+      rx_nak_pending = 1'b0;
+      queue_acknowledge(1'b0, rx_expected - 1);
+      return 1'b1;
+    end
+    replay_quiet_until = cycle + ReplayQuietCycles;
+    if (behind > (1 << SEQ_W) - REPLAY_DEPTH) begin
+      if (!rx_nak_pending) queue_acknowledge(1'b1, rx_expected);
+      rx_nak_pending = 1'b1;
+    end else if (behind <= REPLAY_DEPTH) begin
+      if (rx_expected > 0) queue_acknowledge(1'b0, rx_expected - 1);
+    end else begin
+      tb_error(
+          $sformatf(
+          "seq %0d with a good crc while seq %0d is expected", link_flit.seq, seq_t'(rx_expected)));
+    end
+    return 1'b0;
+  endfunction
+
+  // the port uncounts a packet from its flow when its tail is first read, replays do not count
+  function automatic void note_new_flit();
+    tx_new_length++;
+    if (link_flit.tail) begin
+      sent_now[link_flit.flow] += longint'(tx_new_length);
+      sent_event_cycle.push_back(cycle);
+      sent_event_flow.push_back(int'(link_flit.flow));
+      sent_event_length.push_back(tx_new_length);
+      tx_new_length = 0;
+    end
+    while (tx_copy_base < rx_acked - longint'(REPLAY_DEPTH)) begin
+      void'(tx_copy.pop_front());
+      void'(tx_copies_seen.pop_front());
+      void'(tx_send_cycle.pop_front());
+      tx_copy_base++;
+    end
   endfunction
 
   // scoreboard check of one link flit against what the crossbar delivered
@@ -472,18 +675,17 @@ module ro_tm_tb;
       order_length.push_back(link_index);
       order_cycle.push_back(cycle);
       link_packets[flow]++;
-      sent_now[flow] += longint'(link_index);
-      sent_event_cycle.push_back(cycle);
-      sent_event_flow.push_back(flow);
-      sent_event_length.push_back(link_index);
       if (verbose) $display("%0d link packet flow %0d length %0d", cycle, flow, link_index);
     end
   endfunction
 
   function automatic void monitor_link();
+    bit replayed;
     if (!rst_n) return;
     if (link_valid !== 1'b1) begin
       if (link_flit !== '0) tb_error("link fields not zero while link_valid is low");
+      // the proof size cannot send every cycle, so there a run only needs accepted new flits
+      if (link_saturable()) full_run = 0;
       return;
     end
     link_flits++;
@@ -491,8 +693,41 @@ module ro_tm_tb;
     expected_count[CntFlitSent]++;
     if (link_flit.tail) expected_count[CntPktSent]++;
     if (link_flit.tail && link_flit.stomp) expected_count[CntStompSent]++;
-    receive_flit();
-    score_flit();
+    if (receive_flit(replayed)) begin
+      score_flit();
+      full_run = replayed ? 0 : full_run + 1;
+    end else begin
+      full_run = 0;
+    end
+    check_recovery();
+  endfunction
+
+  function automatic void check_recovery();
+    longint recovery;
+    if (recovery_event == "" || full_run < RecoveryRun) return;
+    recovery = cycle - longint'(RecoveryRun) + 1 - recovery_cycle;
+    $display("MEASURE recovery %0d event %s", recovery, recovery_event);
+    if (recovery > recovery_worst) recovery_worst = recovery;
+    if (link_saturable() && recovery > RecoveryLimit)
+      tb_error($sformatf(
+               "full rate returned %0d cycles after the %s, limit %0d",
+               recovery,
+               recovery_event,
+               RecoveryLimit
+               ));
+    recovery_event = "";
+  endfunction
+
+  function automatic bit link_saturable();
+    return longint'(LINK_CREDITS) > 2 * ReturnLatency;
+  endfunction
+
+  function automatic void mark_event(string name);
+    if (recovery_event != "")
+      tb_error($sformatf("no full rate between the %s and the %s", recovery_event, name));
+    recovery_event = name;
+    recovery_cycle = cycle;
+    full_run = 0;
   endfunction
 
   // credits and acknowledges driven in this cycle
@@ -503,8 +738,10 @@ module ro_tm_tb;
       return_cycle.push_back(cycle);
       return_count.push_back(int'(link_credit_return));
     end
-    if (ack_valid && rx_ack_good && rx_ack_index + 1 > rx_acked) begin
-      rx_acked = rx_ack_index + 1;
+    // an ACK covers its own flit, a NAK only the flits before it
+    if (ack_valid && rx_ack_good && rx_ack_index + (rx_ack_nak ? 0 : 1) > rx_acked) begin
+      rx_acked = rx_ack_index + (rx_ack_nak ? 0 : 1);
+      rx_last_ack_taken = cycle;
       ack_cycle.push_back(cycle);
       ack_upto.push_back(rx_acked);
     end
@@ -525,7 +762,8 @@ module ro_tm_tb;
         link_index < link_expect.arrival.size() &&
         link_expect.arrival[link_index] + ArrivalSlack < cycle &&
         longint'(LINK_CREDITS) - rx_flits + credits_usable > 0 &&
-        rx_flits - acked_usable < longint'(REPLAY_DEPTH);
+        tx_new - acked_usable < longint'(REPLAY_DEPTH) && tx_new == rx_expected &&
+        cycle > replay_quiet_until;
     link_idle_run = waiting ? link_idle_run + 1 : 0;
     if (link_idle_run == StallTolerance + 1)
       tb_error($sformatf(
@@ -544,6 +782,7 @@ module ro_tm_tb;
     rx_next_ack = '0;
     rx_next_ack_good = 1'b0;
     rx_next_ack_index = 0;
+    rx_next_ack_nak = 1'b0;
     if (!rst_n || since_reset <= ResetQuietCycles) return;
 
     // credits
@@ -559,34 +798,66 @@ module ro_tm_tb;
     end
     rx_next_credit = CREDIT_RETURN_W'(unsigned'(credits));
 
-    // acknowledges
-    while (rx_ack_due_cycle.size() > 0 && rx_ack_due_cycle[0] <= next) begin
-      void'(rx_ack_due_cycle.pop_front());
-      rx_ack_ready = rx_ack_due_index.pop_front();
-    end
-    if (rx_nak_request && rx_flits > rx_acked) begin
+    // acknowledges in the order they were queued, ACKs that are due merged into one
+    if (rx_nak_request && tx_new > rx_acked) begin
       rx_nak_request = 1'b0;
-      rx_next_ack_valid = 1'b1;
-      rx_next_ack.nak = 1'b1;
-      rx_next_ack.seq = seq_t'(rx_flits - 1);
-      rx_next_ack.check = ack_check(1'b1, rx_next_ack.seq);
-      expected_count[CntNak]++;
-    end else if (rx_ack_ready >= rx_acked && next - rx_ack_last >= longint'(rx_ack_interval)) begin
-      rx_ack_last = next;
-      if (!chance(rx_ack_drop_percent)) begin
-        rx_next_ack_valid = 1'b1;
-        rx_next_ack.nak   = 1'b0;
-        rx_next_ack.seq   = seq_t'(rx_ack_ready);
-        rx_next_ack.check = ack_check(1'b0, rx_next_ack.seq);
-        if (chance(rx_ack_damage_percent)) begin
-          rx_next_ack.check ^= ACK_CHECK_W'(1'b1) << $urandom_range(ACK_CHECK_W - 1, 0);
-          expected_count[CntAckDamaged]++;
-        end else begin
-          rx_next_ack_good  = 1'b1;
-          rx_next_ack_index = rx_ack_ready;
-        end
+      queue_acknowledge(1'b1, tx_new - 1);
+      // an ACK already on its way may cover the flit and make the NAK a stale one
+      count_known[CntReplay] = 1'b0;
+    end
+    // the last ACK is repeated while the port has not taken it, so a lost one costs no timeout
+    if (rx_ack_repeat && rx_expected > rx_acked && ack_queue_due.size() == 0 &&
+        ack_ready_nak.size() == 0 && !rx_nak_pending && next - rx_ack_repeat_last >= AckRepeatCycles
+        ) begin
+      queue_acknowledge(1'b0, rx_expected - 1);
+      rx_ack_repeat_last = next;
+    end
+    while (ack_queue_due.size() > 0 && ack_queue_due[0] <= next) begin
+      void'(ack_queue_due.pop_front());
+      ack_ready_nak.push_back(ack_queue_nak.pop_front());
+      ack_ready_index.push_back(ack_queue_index.pop_front());
+    end
+    if (ack_ready_nak.size() == 0) return;
+    if (ack_ready_nak[0]) begin
+      rx_next_ack_nak   = 1'b1;
+      rx_next_ack_index = ack_ready_index.pop_front();
+      void'(ack_ready_nak.pop_front());
+    end else if (next - rx_ack_last >= longint'(rx_ack_interval)) begin
+      rx_next_ack_nak = 1'b0;
+      while (ack_ready_nak.size() > 0 && !ack_ready_nak[0]) begin
+        rx_next_ack_index = ack_ready_index.pop_front();
+        void'(ack_ready_nak.pop_front());
+      end
+    end else begin
+      return;
+    end
+    rx_ack_last = next;
+    rx_next_ack.nak = rx_next_ack_nak;
+    rx_next_ack.seq = seq_t'(rx_next_ack_index);
+    rx_next_ack.check = ack_check(rx_next_ack_nak, rx_next_ack.seq);
+    if (rx_ack_block || chance(rx_ack_drop_percent)) begin
+      lost_acknowledge(rx_next_ack_nak);
+      return;
+    end
+    rx_next_ack_valid = 1'b1;
+    if (rx_ack_damage_all || chance(rx_ack_damage_percent)) begin
+      rx_next_ack.check ^= ACK_CHECK_W'(1'b1) << $urandom_range(ACK_CHECK_W - 1, 0);
+      expected_count[CntAckDamaged]++;
+      lost_acknowledge(rx_next_ack_nak);
+    end else begin
+      rx_next_ack_good = 1'b1;
+      if (rx_next_ack_nak) begin
+        expected_count[CntNak]++;
+        if (replay_counts_exact) expected_count[CntReplay]++;
       end
     end
+  endfunction
+
+  // a lost NAK, or a lost last ACK that is not repeated, leaves the port to its replay timer
+  function automatic void lost_acknowledge(bit nak);
+    if (replay_counts_exact || !(nak || !rx_ack_repeat)) return;
+    count_known[CntReplay] = 1'b0;
+    count_known[CntReplayTimeout] = 1'b0;
   endfunction
 
   // crossbar flit of a packet
@@ -893,6 +1164,7 @@ module ro_tm_tb;
       ack <= rx_next_ack;
       rx_ack_good <= rx_next_ack_good;
       rx_ack_index <= rx_next_ack_index;
+      rx_ack_nak <= rx_next_ack_nak;
     end
   end
 
@@ -1014,6 +1286,14 @@ module ro_tm_tb;
 
   task automatic wait_crossbar_idle();
     while (!crossbar_idle()) @(posedge clk);
+  endtask
+
+  // every flit acknowledged, after the replay timer if the last ACK was lost
+  task automatic wait_link_settled();
+    longint start = cycle;
+    while (rx_acked < tx_new && cycle < start + 4 * longint'(REPLAY_TIMEOUT_RESET)) @(posedge clk);
+    if (rx_acked < tx_new) tb_error($sformatf("%0d flits never acknowledged", tx_new - rx_acked));
+    wait_drain();
   endtask
 
   // everything delivered and the link quiet
@@ -1154,7 +1434,7 @@ module ro_tm_tb;
     end
   endtask
 
-  task automatic test_random(bit with_errors);
+  task automatic test_random(bit with_errors, bit link_errors = 1'b0);
     int flows = (NUM_FLOWS < 64) ? NUM_FLOWS : random_range(8, 64);
     int first = random_range(0, NUM_FLOWS - flows);
     int packets = (NUM_FLOWS < 64) ? 400 : 600;
@@ -1165,6 +1445,13 @@ module ro_tm_tb;
     rx_stall_permille = random_range(0, 8);
     rx_ack_drop_percent = random_range(0, 5);
     rx_ack_damage_percent = random_range(0, 5);
+    if (link_errors) begin
+      // replays from NAKs and the timer are not predicted here, only their delivery is checked
+      rx_corrupt_permille = random_range(1, 8);
+      rx_ack_repeat = chance(50);
+      count_known[CntReplay] = 1'b0;
+      count_known[CntReplayTimeout] = 1'b0;
+    end
     if (chance(50)) reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN, BUF_FLITS)));
     if (with_errors) begin
       rx_stall_permille = random_range(5, 20);
@@ -1197,7 +1484,9 @@ module ro_tm_tb;
     rx_stall_permille = 0;
     rx_ack_drop_percent = 0;
     rx_ack_damage_percent = 0;
+    rx_corrupt_permille = 0;
     wait_drain();
+    wait_link_settled();
     check_counters();
   endtask
 
@@ -1899,6 +2188,240 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // link layer tests run under a load that keeps the link at full rate
+  bit feeding;
+
+  task automatic feeder(int flows);
+    int next_flow = 0;
+    while (feeding) begin
+      while (xbar_pending.size() < 16) begin
+        send(1 + next_flow % (NUM_FLOWS - 1), random_range(1, max_length(3)));
+        next_flow = (next_flow + 1) % flows;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic start_load();
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    xbar_gap_percent = 0;
+    feeding = 1'b1;
+    fork
+      feeder(8);
+    join_none
+    wait_cycles(300);
+  endtask
+
+  task automatic stop_load();
+    feeding = 1'b0;
+    wait_crossbar_idle();
+    wait_drain();
+    wait_link_settled();
+  endtask
+
+  function automatic void corrupt(longint index, int copy, string event_name);
+    rx_corrupt_index.push_back(index);
+    rx_corrupt_copy.push_back(copy);
+    rx_corrupt_event.push_back(event_name);
+  endfunction
+
+  task automatic wait_recovered();
+    longint start = cycle;
+    while (recovery_event != "" && cycle < start + RecoveryWait) @(posedge clk);
+    if (recovery_event != "") begin
+      tb_error($sformatf("no full rate %0d cycles after the %s", RecoveryWait, recovery_event));
+      recovery_event = "";
+    end
+  endtask
+
+  task automatic wait_first_replay();
+    longint start = cycle;
+    while (!tx_replay_seen && cycle < start + RecoveryWait) @(posedge clk);
+    if (!tx_replay_seen) tb_error("no replayed flit on the link");
+  endtask
+
+  function automatic void expect_replay(bit timeout);
+    expected_count[CntReplay]++;
+    if (timeout) expected_count[CntReplayTimeout]++;
+  endfunction
+
+  task automatic test_replay_nak();
+    logic [31:0] value;
+    replay_counts_exact = 1'b1;
+    start_load();
+    for (int i = 0; i < 4; i++) begin
+      rx_corrupt_hits = 0;
+      corrupt(tx_new + 8 + longint'(i), 1, "nak");
+      wait_corrupt_hits(1);
+      wait_recovered();
+      wait_cycles(50);
+    end
+    stop_load();
+    reg_read(RegErrlogEntry, value);
+    if (value[3:0] != ERR_NAK) tb_error($sformatf("error log type %0d after a NAK", value[3:0]));
+    check_counters();
+  endtask
+
+  task automatic ack_outage(bit damage, int length);
+    if (damage) rx_ack_damage_all = 1'b1;
+    else rx_ack_block = 1'b1;
+    wait_cycles(length);
+    rx_ack_damage_all = 1'b0;
+    rx_ack_block = 1'b0;
+    mark_event(damage ? "damaged_ack" : "lost_ack");
+    wait_recovered();
+    wait_cycles(50);
+  endtask
+
+  task automatic test_replay_ack_outage(bit damage);
+    int lengths[$] = '{1, 20, 60, 120};
+    replay_counts_exact = 1'b1;
+    start_load();
+    foreach (lengths[i]) ack_outage(damage, lengths[i]);
+    stop_load();
+    check_counters();
+  endtask
+
+  // the last ACK of a transfer is lost and the replay timer resends the unacknowledged flits
+  task automatic test_replay_timeout();
+    int timeouts[$] = '{REPLAY_TIMEOUT_RESET, 100};
+    longint base;
+    longint waited;
+    replay_counts_exact = 1'b1;
+    rx_ack_repeat = 1'b0;
+    foreach (timeouts[i]) begin
+      if (timeouts[i] != REPLAY_TIMEOUT_RESET) reg_write(RegReplayTimeout, word(timeouts[i]));
+      for (int k = 0; k < 6; k++) send(1 + k % 3, random_range(1, max_length(4)));
+      wait_crossbar_idle();
+      while (expect_outstanding > 0 || link_open) @(posedge clk);
+      rx_ack_block   = 1'b1;
+      tx_replay_seen = 1'b0;
+      wait_cycles(2);
+      // the timer runs from the last accepted acknowledge or the oldest unacknowledged flit
+      base = tx_send_cycle[rx_acked-tx_copy_base];
+      if (rx_last_ack_taken > base) base = rx_last_ack_taken;
+      while (!tx_replay_seen && cycle < base + longint'(2 * timeouts[i])) @(posedge clk);
+      rx_ack_block = 1'b0;
+      if (!tx_replay_seen) begin
+        tb_error($sformatf("no replay %0d cycles after the last acknowledge", 2 * timeouts[i]));
+        continue;
+      end
+      waited = tx_first_replay_cycle - base;
+      $display("MEASURE replay_timeout %0d setting %0d", waited, timeouts[i]);
+      if (waited < longint'(timeouts[i]) || waited > longint'(timeouts[i]) + TimeoutSlack)
+        tb_error($sformatf(
+                 "replay %0d cycles after the last acknowledge, timeout %0d", waited, timeouts[i]));
+      expect_replay(1'b1);
+      mark_event("timeout");
+      start_load();
+      wait_recovered();
+      stop_load();
+    end
+    check_log_entry(ERR_REPLAY_TIMEOUT, -1);
+    check_log_entry(ERR_REPLAY_TIMEOUT, -1);
+    reg_write(RegReplayTimeout, REPLAY_TIMEOUT_RESET);
+    check_counters();
+  endtask
+
+  // a long credit loop leaves the port without spare credits, so holding returns stops it at once
+  function automatic void slow_credits();
+    rx_credit_delay = SlowCreditDelay;
+  endfunction
+
+  function automatic void fast_credits();
+    rx_credit_delay = 1;
+    foreach (rx_credit_due[k]) if (rx_credit_due[k] > cycle + 1) rx_credit_due[k] = cycle + 1;
+  endfunction
+
+  task automatic wait_corrupt_hits(int count);
+    longint start = cycle;
+    while (rx_corrupt_hits < count && cycle < start + RecoveryWait) @(posedge clk);
+    if (rx_corrupt_hits < count) tb_error("a flit chosen for corruption never came");
+  endtask
+
+  // the NAK of a replayed flit arrives while that replay waits for credits
+  task automatic test_replay_nak_during();
+    replay_counts_exact = 1'b1;
+    start_load();
+    for (int i = 0; i < 3; i++) begin
+      slow_credits();
+      wait_cycles(SlowCreditDelay);
+      rx_corrupt_hits = 0;
+      corrupt(tx_new + 4, 1, "");
+      corrupt(tx_new + 5 + longint'(i), 2, "");
+      wait_corrupt_hits(2);
+      rx_hold = 1'b1;
+      wait_cycles(AckLoopCycles + rx_ack_delay + 20);
+      rx_hold = 1'b0;
+      fast_credits();
+      mark_event("nak_during_replay");
+      wait_recovered();
+      wait_cycles(50);
+    end
+    stop_load();
+    check_counters();
+  endtask
+
+  // acknowledges come late, so the window is full when the NAK arrives
+  task automatic test_replay_window_full();
+    longint target;
+    longint sent_before;
+    longint replayed_before;
+    int normal_delay = rx_ack_delay;
+    replay_counts_exact = 1'b1;
+    rx_ack_delay = 3 * AckLoopCycles;
+    start_load();
+    for (int i = 0; i < 2; i++) begin
+      wait_cycles(2 * rx_ack_delay);
+      target = tx_new + 2;
+      tx_replay_seen = 1'b0;
+      replayed_before = tx_replayed;
+      corrupt(target, 1, "");
+      wait_first_replay();
+      rx_ack_delay = normal_delay;
+      sent_before  = tx_new;
+      mark_event("window_full");
+      while (tx_new == sent_before && cycle < tx_first_replay_cycle + RecoveryWait) @(posedge clk);
+      $display("MEASURE replay_window %0d replayed of %0d sent", tx_replayed - replayed_before,
+               sent_before - target);
+      if (tx_replayed - replayed_before != sent_before - target)
+        tb_error($sformatf(
+                 "%0d flits replayed from seq %0d, %0d were sent",
+                 tx_replayed - replayed_before,
+                 seq_t'(target),
+                 sent_before - target
+                 ));
+      wait_recovered();
+      rx_ack_delay = 3 * AckLoopCycles;
+    end
+    stop_load();
+    check_counters();
+  endtask
+
+  // credits run out during a replay for longer than the replay timeout, which must stay stopped
+  task automatic test_replay_credits();
+    replay_counts_exact = 1'b1;
+    start_load();
+    for (int i = 0; i < 2; i++) begin
+      slow_credits();
+      wait_cycles(SlowCreditDelay);
+      tx_replay_seen = 1'b0;
+      corrupt(tx_new + 4, 1, "");
+      wait_first_replay();
+      wait_cycles(i);
+      rx_hold = 1'b1;
+      wait_cycles(REPLAY_TIMEOUT_RESET + 100);
+      rx_hold = 1'b0;
+      fast_credits();
+      mark_event("credits");
+      wait_recovered();
+      wait_cycles(50);
+    end
+    stop_load();
+    check_counters();
+  endtask
+
   // the link is held until the buffer is full, then measured while the crossbar keeps it full
   task automatic measure_utilization(int flows, int min_length, int max_length_setting,
                                      string length_name, longint window);
@@ -2133,6 +2656,11 @@ module ro_tm_tb;
       link_packets[f] = 0;
     end
     latency_max_seen = 0;
+    recovery_event = "";
+    recovery_worst = 0;
+    tx_replayed = 0;
+    tx_replay_seen = 1'b0;
+    replay_counts_exact = 1'b0;
     grfb_count = 0;
     for (int f = 0; f < NUM_FLOWS; f++) grfb_slot[f] = NoPacket;
     xoff_check = 1'b1;
@@ -2163,6 +2691,10 @@ module ro_tm_tb;
       "random_errors": begin
         cycle_limit = 400_000;
         test_random(1'b1);
+      end
+      "random_link": begin
+        cycle_limit = 400_000;
+        test_random(1'b0, 1'b1);
       end
       "credit_zero": begin
         cycle_limit = 50_000;
@@ -2251,6 +2783,34 @@ module ro_tm_tb;
       "fairness_long": begin
         cycle_limit = 100_000_000;
         test_fairness(2_000);
+      end
+      "replay_nak": begin
+        cycle_limit = 40_000;
+        test_replay_nak();
+      end
+      "replay_lost_ack": begin
+        cycle_limit = 40_000;
+        test_replay_ack_outage(1'b0);
+      end
+      "replay_damaged_ack": begin
+        cycle_limit = 40_000;
+        test_replay_ack_outage(1'b1);
+      end
+      "replay_timeout": begin
+        cycle_limit = 40_000;
+        test_replay_timeout();
+      end
+      "replay_nak_during": begin
+        cycle_limit = 40_000;
+        test_replay_nak_during();
+      end
+      "replay_window_full": begin
+        cycle_limit = 40_000;
+        test_replay_window_full();
+      end
+      "replay_credits": begin
+        cycle_limit = 40_000;
+        test_replay_credits();
       end
       "fairness_err": begin
         cycle_limit = 100_000;
