@@ -158,12 +158,15 @@ other flits. ``parity[k]`` is even parity over ``data[64k+63:64k]`` (the XOR of 
 and the parity bit is 0).
 
 ``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
-when a packet is open, or when at least ``MAX_PKT_LEN`` entries are free once every transferred
-flit is stored. A head is therefore accepted only with room for the longest packet, and the flits
-of an open packet always find space. An entry counts as free from the cycle after the read of its
-flit (the read is 3 cycles before the flit leaves on the link), so the decision for a flit
-transferred in cycle t counts the entries read up to cycle t-1. The one exception is a missing tail: ``xbar_ready`` is low in
-the cycle after the new head is transferred while the added stomp flit is written (see "Errors").
+when at least ``MAX_PKT_LEN`` entries are free once every transferred flit is stored, or when a
+packet is open and the port owes fewer than two buffer writes. A head is therefore accepted only
+with room for the longest packet, and the flits of an open packet always find space. The port
+owes a second write after a missing tail (the added stomp flit, see "Errors") and while a write is
+held back because every free entry is in the bank being read. In both cases ``xbar_ready`` is low
+for as long as two writes are owed, and a write is held back for at most ``BANK_DEPTH`` cycles in
+a row. An entry counts as free from the cycle after the read of its flit (the read is 3 cycles
+before the flit leaves on the link), so the decision for a flit transferred in cycle t counts the
+entries read up to cycle t-1.
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
 count grows by the packet's stored length when its tail is stored and shrinks by the packet's sent
@@ -218,8 +221,8 @@ flit that leaves in cycle t+5 at the latest.
 
 Latency. A head transferred in cycle t at an idle port (no packet in service, nothing queued,
 credits and window available) is on the link in cycle t+6. After the first flit of a packet, a flit
-leaves in every cycle while the flit has arrived, credits and window are available, no replay runs
-and no bank conflict delays the read. A flit of an open packet transferred in cycle t can leave in
+leaves in every cycle while the flit has arrived, credits and window are available and no replay
+runs. A flit of an open packet transferred in cycle t can leave in
 cycle t+5 at the earliest (cut-through).
 
 Acknowledges

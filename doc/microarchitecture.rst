@@ -59,13 +59,15 @@ at the earliest, so the charge of a 1-flit packet always falls in a cycle after 
 Ingress
 -------
 
-The stage register takes one flit per cycle and never stalls, because the buffer resolves bank
-conflicts by delaying its read. ``xbar_ready`` is computed one cycle ahead from the registered free
+The stage register writes one flit per cycle to the buffer unless the buffer stalls the write
+(``fbuf_ing_write_stall_s1``), which happens only when every free entry is in the bank being read
+in that cycle. A stalled flit stays in the stage register, the next transfer waits in a one-flit
+skid register, and ``xbar_ready`` drops while two writes are owed. ``xbar_ready`` is computed one cycle ahead from the registered free
 count less the flits accepted but not yet written. Only one packet is open at a time, and a head is
 admitted only with ``MAX_PKT_LEN`` entries free, so the open packet always completes.
 
-A missing tail is repaired by writing an extra stomp flit before the new head. The head waits in a
-one-flit skid register while ``xbar_ready`` is lowered. Per-flow flit counts are flop arrays,
+A missing tail is repaired by writing an extra stomp flit before the new head, which waits in the
+skid register in the same way. Per-flow flit counts are flop arrays,
 updated by the packet length when a tail is written and when a tail is read. ``xbar_xoff`` is a
 register compared against the cap for the flows whose counts change, and a sweep of one flow per
 cycle applies a new cap to every flow. The xoff discard rule needs, for the presented head, whether
@@ -79,7 +81,9 @@ Each of the four banks is a single-port RAM of ``BANK_DEPTH`` words of 288 bits 
 four (72,64) SECDED check bytes), behind the ``ro_ram_sp`` wrapper. In a cycle the read engine
 reads one bank and the ingress writes another. The allocator keeps a free bitmap and a registered
 first-free index per bank and writes to a bank other than the one being read. When every free
-entry is in the bank that the read engine wants, the read waits one cycle. The free count is kept
+entry is in the bank being read, the read goes ahead and the write waits in the ingress. A read is
+never delayed by a write, and a read engine that waits for a flit still held in the ingress issues
+no read, so the write always proceeds. The free count is kept
 apart from the bitmaps, so the guard's accounting check compares independent bookkeeping.
 
 .. list-table::
