@@ -90,7 +90,17 @@ module ro_flowtab
   logic [NUM_FLOWS-1:0] fresh_q;
   logic [NUM_FLOWS-1:0] fresh_d;
 
+  // charge, written one cycle late
+  logic charge_write_valid_q;
+  flow_t charge_write_flow_q;
+  credit_t credit_write_value_q;
+  round_t ec_write_value_q;
+  logic [CreditWordW-1:0] credit_write_word;
+  logic [EcWordW-1:0] ec_write_word;
+
   // arrival lookup, read in s1 and used in s2
+  logic lookup_charge_hit_s1;
+  logic lookup_write_hit_s1;
   logic lookup_valid_q;
   flow_t lookup_flow_q;
   quantum_t lookup_quantum_q;
@@ -102,6 +112,8 @@ module ro_flowtab
   // selection read, issued in s2 and used in s3
   logic select_valid_q;
   flow_t select_flow_q;
+  logic select_charge_hit_s2;
+  logic select_write_hit_s2;
   logic select_forward_charge_q;
   credit_t select_forward_credit_q;
   logic select_forward_activate_q;
@@ -121,6 +133,8 @@ module ro_flowtab
   logic sweep_forward_q;
   round_t sweep_forward_ec_q;
   logic [EcWordW-1:0] sweep_ec_word;
+  logic sweep_charge_hit;
+  logic sweep_write_hit;
   round_t sweep_ec;
   logic sweep_used;
   logic sweep_bad;
@@ -135,10 +149,10 @@ module ro_flowtab
       .re   (ebrr_flowtab_select_valid_s2),
       .raddr(ebrr_flowtab_select_flow_s2),
       .rdata(select_credit_word_s3),
-      .we   (ebrr_flowtab_charge_valid_s2),
-      .waddr(ebrr_flowtab_charge_flow_s2),
+      .we   (charge_write_valid_q),
+      .waddr(charge_write_flow_q),
       .wmask('1),
-      .wdata({^ebrr_flowtab_charge_credit_s2, ebrr_flowtab_charge_credit_s2})
+      .wdata(credit_write_word)
   );
 
   ro_ram_1r1w #(
@@ -164,10 +178,10 @@ module ro_flowtab
       .re   (ing_sched_lookup_valid_s1),
       .raddr(ing_sched_lookup_flow_s1),
       .rdata(arrival_ec_word_s2),
-      .we   (ebrr_flowtab_charge_valid_s2),
-      .waddr(ebrr_flowtab_charge_flow_s2),
+      .we   (charge_write_valid_q),
+      .waddr(charge_write_flow_q),
       .wmask('1),
-      .wdata({^ebrr_flowtab_charge_ec_s2, ebrr_flowtab_charge_ec_s2})
+      .wdata(ec_write_word)
   );
 
   ro_ram_1r1w #(
@@ -178,13 +192,38 @@ module ro_flowtab
       .re   (1'b1),
       .raddr(sweep_flow_q),
       .rdata(sweep_ec_word),
-      .we   (ebrr_flowtab_charge_valid_s2),
-      .waddr(ebrr_flowtab_charge_flow_s2),
+      .we   (charge_write_valid_q),
+      .waddr(charge_write_flow_q),
       .wmask('1),
-      .wdata({^ebrr_flowtab_charge_ec_s2, ebrr_flowtab_charge_ec_s2})
+      .wdata(ec_write_word)
   );
 
+  // The charge is written a cycle late from flops, because the charge result and its parity
+  // arrive too late for the macro pins. Every reader forwards the charge and the held write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_write_valid_q <= 1'b0;
+    end else begin
+      charge_write_valid_q <= ebrr_flowtab_charge_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebrr_flowtab_charge_valid_s2) begin
+      charge_write_flow_q <= ebrr_flowtab_charge_flow_s2;
+      credit_write_value_q <= ebrr_flowtab_charge_credit_s2;
+      ec_write_value_q <= ebrr_flowtab_charge_ec_s2;
+    end
+  end
+
+  assign credit_write_word = {^credit_write_value_q, credit_write_value_q};
+  assign ec_write_word = {^ec_write_value_q, ec_write_value_q};
+
   // arrival: EC, stale and the fresh decision
+  assign lookup_charge_hit_s1 = ebrr_flowtab_charge_valid_s2 &&
+                                ebrr_flowtab_charge_flow_s2 == ing_sched_lookup_flow_s1;
+  assign lookup_write_hit_s1 = charge_write_valid_q && charge_write_flow_q == ing_sched_lookup_flow_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_q <= 1'b0;
@@ -194,8 +233,7 @@ module ro_flowtab
       lookup_valid_q <= ing_sched_lookup_valid_s1;
       if (ing_sched_lookup_valid_s1) begin
         lookup_flow_q <= ing_sched_lookup_flow_s1;
-        lookup_forward_q <= ebrr_flowtab_charge_valid_s2 &&
-                            ebrr_flowtab_charge_flow_s2 == ing_sched_lookup_flow_s1;
+        lookup_forward_q <= lookup_charge_hit_s1 || lookup_write_hit_s1;
       end
     end
   end
@@ -203,7 +241,7 @@ module ro_flowtab
   always_ff @(posedge clk) begin
     if (ing_sched_lookup_valid_s1) begin
       lookup_quantum_q <= lookup_quantum_s1;
-      lookup_forward_ec_q <= ebrr_flowtab_charge_ec_s2;
+      lookup_forward_ec_q <= lookup_charge_hit_s1 ? ebrr_flowtab_charge_ec_s2 : ec_write_value_q;
     end
   end
 
@@ -219,6 +257,11 @@ module ro_flowtab
   assign flowtab_ebrr_arrival_parity_error_s2 = lookup_valid_q && arrival_ec_bad_s2;
 
   // selection read with forwarding of the same cycle's writes
+  assign select_charge_hit_s2 = ebrr_flowtab_charge_valid_s2 &&
+                                ebrr_flowtab_charge_flow_s2 == ebrr_flowtab_select_flow_s2;
+  assign select_write_hit_s2 = charge_write_valid_q &&
+                               charge_write_flow_q == ebrr_flowtab_select_flow_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_valid_q <= 1'b0;
@@ -229,8 +272,7 @@ module ro_flowtab
       select_valid_q <= ebrr_flowtab_select_valid_s2;
       if (ebrr_flowtab_select_valid_s2) begin
         select_flow_q <= ebrr_flowtab_select_flow_s2;
-        select_forward_charge_q <= ebrr_flowtab_charge_valid_s2 &&
-                                   ebrr_flowtab_charge_flow_s2 == ebrr_flowtab_select_flow_s2;
+        select_forward_charge_q <= select_charge_hit_s2 || select_write_hit_s2;
         select_forward_activate_q <= ebrr_flowtab_activate_valid_s2 &&
                                      ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2;
       end
@@ -239,7 +281,8 @@ module ro_flowtab
 
   always_ff @(posedge clk) begin
     if (ebrr_flowtab_select_valid_s2) begin
-      select_forward_credit_q <= ebrr_flowtab_charge_credit_s2;
+      select_forward_credit_q <= select_charge_hit_s2 ? ebrr_flowtab_charge_credit_s2 :
+                                 credit_write_value_q;
       select_forward_phi_q <= lookup_quantum_q;
       select_fresh_q <= select_fresh_d;
     end
@@ -274,6 +317,10 @@ module ro_flowtab
                                                (select_credit_bad_s3 || select_phi_bad_s3);
 
   // aging sweep, one flow per cycle
+  assign sweep_charge_hit = ebrr_flowtab_charge_valid_s2 &&
+                            ebrr_flowtab_charge_flow_s2 == sweep_flow_q;
+  assign sweep_write_hit = charge_write_valid_q && charge_write_flow_q == sweep_flow_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_flow_q <= '0;
@@ -284,13 +331,12 @@ module ro_flowtab
       sweep_flow_q <= sweep_flow_q + 1'b1;
       sweep_check_valid_q <= 1'b1;
       sweep_check_flow_q <= sweep_flow_q;
-      sweep_forward_q <= ebrr_flowtab_charge_valid_s2 &&
-                         ebrr_flowtab_charge_flow_s2 == sweep_flow_q;
+      sweep_forward_q <= sweep_charge_hit || sweep_write_hit;
     end
   end
 
   always_ff @(posedge clk) begin
-    sweep_forward_ec_q <= ebrr_flowtab_charge_ec_s2;
+    sweep_forward_ec_q <= sweep_charge_hit ? ebrr_flowtab_charge_ec_s2 : ec_write_value_q;
   end
 
   assign sweep_ec = sweep_forward_q ? sweep_forward_ec_q : sweep_ec_word[RC_W-1:0];
