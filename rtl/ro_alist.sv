@@ -51,7 +51,38 @@ module ro_alist
   logic next_write1_valid_s2;
   flow_t next_write1_flow_s2;
 
+  // next pointer writes, held one cycle
+  logic next_write0_valid_q;
+  flow_t next_write0_flow_q;
+  flow_t next_write0_data_q;
+  logic next_write1_valid_q;
+  flow_t next_write1_flow_q;
+  flow_t next_write1_data_q;
+
   flow_t bank_read_s2[NextBanks];
+
+  // A next pointer is written a cycle after its enqueue, because the requeue list is late. The
+  // pointer is read no sooner than two cycles after the enqueue behind its flow, so no forwarding.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_write0_valid_q <= 1'b0;
+      next_write1_valid_q <= 1'b0;
+    end else begin
+      next_write0_valid_q <= next_write0_valid_s2;
+      next_write1_valid_q <= next_write1_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_write0_valid_s2) begin
+      next_write0_flow_q <= next_write0_flow_s2;
+      next_write0_data_q <= ebrr_alist_activate_flow_s2;
+    end
+    if (next_write1_valid_s2) begin
+      next_write1_flow_q <= next_write1_flow_s2;
+      next_write1_data_q <= ebrr_alist_requeue_flow_s2;
+    end
+  end
 
   // next pointers, split into flop arrays of at most MaxArrayBits
   for (genvar bank = 0; bank < NextBanks; bank++) begin : g_next_bank
@@ -59,11 +90,11 @@ module ro_alist
 
     always_ff @(posedge clk) begin
       for (int index = 0; index < BankDepth; index++) begin
-        if (next_write0_valid_s2 && next_write0_flow_s2 == flow_t'(bank * BankDepth + index)) begin
-          next_q[index] <= ebrr_alist_activate_flow_s2;
-        end else if (next_write1_valid_s2 &&
-                     next_write1_flow_s2 == flow_t'(bank * BankDepth + index)) begin
-          next_q[index] <= ebrr_alist_requeue_flow_s2;
+        if (next_write0_valid_q && next_write0_flow_q == flow_t'(bank * BankDepth + index)) begin
+          next_q[index] <= next_write0_data_q;
+        end else if (next_write1_valid_q &&
+                     next_write1_flow_q == flow_t'(bank * BankDepth + index)) begin
+          next_q[index] <= next_write1_data_q;
         end
       end
     end
