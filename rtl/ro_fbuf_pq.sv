@@ -22,6 +22,13 @@ module ro_fbuf_pq
   logic [NUM_FLOWS-1:0] one_d;
   logic queue_en;
 
+  // a pop that empties its queue is written a cycle late and seen through empty_now and one_now
+  logic clear_valid_q;
+  logic clear_valid_d;
+  flow_t clear_flow_q;
+  logic [NUM_FLOWS-1:0] empty_now;
+  logic [NUM_FLOWS-1:0] one_now;
+
   // head update of the last pop, finished one cycle later from the packet link
   logic pending_valid_q;
   logic pending_valid_d;
@@ -108,14 +115,23 @@ module ro_fbuf_pq
   assign pending_one = (pending_next.addr == pending_tail);
 
   // queue state seen by this cycle's commands
-  assign append_empty = empty_q[append.flow];
+  always_comb begin
+    empty_now = empty_q;
+    one_now   = one_q;
+    if (clear_valid_q) begin
+      empty_now[clear_flow_q] = 1'b1;
+      one_now[clear_flow_q]   = 1'b0;
+    end
+  end
+
+  assign append_empty = empty_now[append.flow];
   assign append_one = (pending_valid_q && pending_flow_q == append.flow) ? pending_one
-                                                                         : one_q[append.flow];
+                                                                         : one_now[append.flow];
   assign append_popped = pop_valid && (pop_flow == append.flow);
 
   assign pop_pending = pending_valid_q && (pending_flow_q == pop_flow);
-  assign pop_empty = empty_q[pop_flow];
-  assign pop_one = pop_pending ? pending_one : one_q[pop_flow];
+  assign pop_empty = empty_now[pop_flow];
+  assign pop_one = pop_pending ? pending_one : one_now[pop_flow];
   assign pop_appended = append_valid && (append.flow == pop_flow);
   assign pop_ref = pop_empty ? append_ref : (pop_pending ? pending_next : stored_head);
 
@@ -123,21 +139,22 @@ module ro_fbuf_pq
   assign pop_last = pop_empty || (pop_one && !pop_appended);
 
   // append
-  assign tail_write_en = append_valid && !(append_empty && append_popped);
+  // A packet granted straight from an empty queue still writes head and tail, which an empty queue
+  // ignores, so the late pop compare stays off the array enables.
+  assign tail_write_en = append_valid;
   assign link_write_en = append_valid && !append_empty;
 
   assign head_write_en[0] = pending_valid_q;
   assign head_write_flow[0] = pending_flow_q;
   assign head_write_data[0] = pending_next;
 
-  assign head_write_en[1] = append_valid &&
-                            ((append_empty && !append_popped) || (append_popped && append_one));
+  assign head_write_en[1] = append_valid && (append_empty || (append_popped && append_one));
   assign head_write_flow[1] = append.flow;
   assign head_write_data[1] = append_ref;
 
   always_comb begin
-    empty_d = empty_q;
-    one_d   = one_q;
+    empty_d = empty_now;
+    one_d   = one_now;
 
     if (pending_valid_q) begin
       one_d[pending_flow_q] = pending_one;
@@ -151,14 +168,10 @@ module ro_fbuf_pq
         one_d[append.flow] = append_popped && append_one;
       end
     end
-
-    if (pop_valid && !pop_appended && pop_one) begin
-      empty_d[pop_flow] = 1'b1;
-      one_d[pop_flow]   = 1'b0;
-    end
   end
 
-  assign queue_en = append_valid || pop_valid || pending_valid_q;
+  assign clear_valid_d = pop_valid && !pop_appended && pop_one;
+  assign queue_en = append_valid || pending_valid_q || clear_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,6 +180,18 @@ module ro_fbuf_pq
     end else if (queue_en) begin
       empty_q <= empty_d;
       one_q   <= one_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+      clear_flow_q  <= '0;
+    end else begin
+      clear_valid_q <= clear_valid_d;
+      if (clear_valid_d) begin
+        clear_flow_q <= pop_flow;
+      end
     end
   end
 
