@@ -140,10 +140,10 @@ Tests
      - passes
    * - ``utilization``
      - the sweep of 20 load shapes at a full buffer, 2,000 cycles each, measured
-     - fails: the read engine loses bank conflicts to the intake (known issue)
+     - passes (1.000 in every shape)
    * - ``utilization_long``
      - the same sweep with 100,000 cycles a shape (long list)
-     - fails as ``utilization`` (known issue)
+     - passes (1.000 in every shape)
    * - ``fairness``
      - the reference paper's 20-flow load with quanta 19 and 171 over 50 frames, GRFB measured
        and held to the Fairness Theorem bound
@@ -194,10 +194,10 @@ Measured results
      - 6 cycles
    * - utilization, worst of the 20 shapes, 2,000 cycles a shape
      - at least 0.99
-     - 0.893 (512 flows, 1 to 128 flits)
+     - 1.000
    * - utilization, worst of the 20 shapes, 100,000 cycles a shape
      - at least 0.99
-     - 0.937 (1, 2 or 8 flows, 128 flits)
+     - 1.000
    * - GRFB, 20-flow load, 50 frames
      - at most 4,056
      - 22,600
@@ -284,45 +284,7 @@ shape <name>`` line a shape and ``MEASURE utilization_worst <x> shape <name>`` a
 fails if any shape is below 0.99. At the proof size four credits cannot cover the credit loop, so
 the link is never saturated and the figures are not meaningful.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Flows
-     - 1 flit
-     - 2 to 3 flits
-     - 1 to 128 flits
-     - 128 flits
-   * - 1
-     - 0.987
-     - 0.986
-     - 0.986
-     - 0.937
-   * - 2
-     - 1.000
-     - 1.000
-     - 0.999
-     - 0.937
-   * - 8
-     - 1.000
-     - 1.000
-     - 1.000
-     - 0.937
-   * - 64
-     - 0.995
-     - 0.997
-     - 0.991
-     - 0.998
-   * - 512
-     - 0.987
-     - 0.987
-     - 0.979
-     - 0.958
-
-The table holds the 100,000-cycle figures of ``utilization_long``. Two patterns cause the
-shortfall. Inside a packet the link idles for up to 118 cycles, with credits and replay slots
-free, while the crossbar writes a flit in every cycle, and it restarts 3 cycles after
-``xbar_ready`` drops. In the 1-flit shapes the link runs at half rate (three flits, three idle
-cycles) for 100 to 250 cycles about once every 1,000 cycles.
+Every shape measures 1.000 with both windows.
 
 Fairness
 ~~~~~~~~
@@ -385,17 +347,17 @@ with the three runs in parallel on one machine.
      - Wall time
      - Cycles per second
    * - ``utilization_long``
-     - 2,039,000
-     - 120 s
-     - 17,000
+     - 2,038,000
+     - 137 s
+     - 14,900
    * - ``fairness_long``
      - 3,802,000
-     - 100 s
-     - 38,000
+     - 123 s
+     - 31,000
    * - ``rc_wrap`` (full size)
      - 939,000
-     - 62 s
-     - 15,300
+     - 43 s
+     - 21,600
 
 The speed of the full design depends on the load, because the testbench and the reference model
 do more work per cycle with 1-flit packets than with long ones.

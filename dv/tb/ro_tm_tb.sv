@@ -2465,7 +2465,7 @@ module ro_tm_tb;
     if (utilization < UtilizationTarget)
       tb_error($sformatf("%s: utilization %0.4f below %0.2f", shape, utilization, UtilizationTarget
                ));
-    if (utilization < utilization_worst) begin
+    if (utilization < utilization_worst || utilization_worst_shape == "none") begin
       utilization_worst = utilization;
       utilization_worst_shape = shape;
     end
