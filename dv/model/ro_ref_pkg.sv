@@ -16,6 +16,15 @@ package ro_ref_pkg;
   localparam int EVENT_WINDOW = 8;
   localparam int MAX_BRANCHES = 8;
   localparam int MAX_PRINTED_ERRORS = 200;
+  localparam int REPLAY_START_LIMIT = 6;
+  localparam int ACK_TAKE_LAG = 2;
+  localparam int TIMER_SLACK = 4;
+  localparam int RESTART_REACH = 4;
+  localparam int REPLAY_GAP = 16;
+  // a replayed flit may be read just before the acknowledge of its copy is taken
+  localparam int COPY_RELEASE_LAG = 10;
+  // the timer restarts no earlier than this many cycles before the last replayed flit leaves
+  localparam int REPLAY_READ_LEAD = 4;
   localparam int CRC_MSG_W = DATA_W + FLOW_W + 3 + SEQ_W;
   localparam int ACK_MSG_W = 1 + SEQ_W;
   localparam logic [31:0] ID_VALUE = 32'h524F_0100;
@@ -37,6 +46,7 @@ package ro_ref_pkg;
   localparam int CNT_ECC_UNCORRECTABLE = 13;
   localparam int CNT_FLOWTAB_PARITY = 14;
   localparam int CNT_STALL_TIMEOUT = 15;
+  localparam int CNT_REPLAY = 16;
   localparam int CNT_NAK = 17;
   localparam int CNT_ACK_DAMAGED = 18;
   localparam int CNT_REPLAY_TIMEOUT = 19;
@@ -448,13 +458,49 @@ package ro_ref_pkg;
     bit hold_round;
     int branch_splits;
 
-    // link
+    // link, flits counted by index of their first transmission since reset
     ro_ref_packet link_packet;
-    seq_t next_seq;
+    int seq_offset;
     int credits;
     int sent_total;
     int acked_total;
     return_record_t returns[$];
+    link_flit_t copies[int];
+    int acked_history[int];
+    int last_index;
+    bit last_replayed;
+    int last_link_cycle;
+    int credit_run;
+
+    // go-back-N replay
+    bit nak_waiting;
+    int nak_target;
+    int nak_cycle;
+    int nak_deadline;
+    int restart_target;
+    int restart_until;
+    int unsure_target;
+    int unsure_cycle;
+    int unsure_until;
+    int last_accept_cycle;
+    int last_all_acked_cycle;
+    int last_replay_flit;
+    int last_replay_activity;
+    int timer_before_accept;
+    int timer_reported;
+    int gap_reported;
+    int repeat_from;
+    int repeat_run;
+    bit link_broken;
+    int broken_cycle;
+    bit link_maybe_broken;
+    int maybe_broken_until;
+    logic [15:0] timeout_previous;
+    int timeout_write_cycle;
+    int replayed_total;
+    int damaged_copies;
+    int nak_replays;
+    int timer_replays;
 
     // registers
     bit ctrl_hold;
@@ -530,6 +576,10 @@ package ro_ref_pkg;
       util_cycles = 0;
       util_busy = 0;
       grfb_restricted = 0;
+      replayed_total = 0;
+      damaged_copies = 0;
+      nak_replays = 0;
+      timer_replays = 0;
       counter_compares = 0;
       counter_skips = 0;
       reset_cycle = NEVER;
@@ -593,17 +643,47 @@ package ro_ref_pkg;
       charges.delete();
       charge_flits.delete();
       link_packet = null;
-      next_seq = '0;
+      seq_offset = 0;
       credits = LINK_CREDITS;
       sent_total = 0;
       acked_total = 0;
       returns.delete();
+      copies.delete();
+      acked_history.delete();
+      last_index = -1;
+      last_replayed = 0;
+      last_link_cycle = now;
+      credit_run = 0;
+      nak_waiting = 0;
+      nak_target = 0;
+      nak_cycle = NEVER;
+      nak_deadline = NEVER;
+      restart_target = -1;
+      restart_until = NEVER;
+      unsure_target = -1;
+      unsure_cycle = NEVER;
+      unsure_until = NEVER;
+      last_accept_cycle = now;
+      last_all_acked_cycle = now;
+      last_replay_flit = NEVER;
+      last_replay_activity = NEVER;
+      timer_before_accept = NEVER;
+      timer_reported = NEVER;
+      gap_reported = NEVER;
+      repeat_from = -1;
+      repeat_run = 0;
+      link_broken = 0;
+      broken_cycle = NEVER;
+      link_maybe_broken = 0;
+      maybe_broken_until = NEVER;
+      timeout_write_cycle = NEVER;
       ctrl_hold = 0;
       irq_enable = '0;
       flow_cap = FLOW_CAP_RESET;
       max_pkt_len = MAX_PKT_LEN;
       stall_limit = 16'(STALL_LIMIT_RESET);
       replay_timeout = 16'(REPLAY_TIMEOUT_RESET);
+      timeout_previous = replay_timeout;
       scrub_interval = 16'(SCRUB_INTERVAL_RESET);
       nak_limit = 8'(NAK_LIMIT_RESET);
       cap_write_cycle = NEVER;
@@ -658,6 +738,7 @@ package ro_ref_pkg;
       check_link(s);
       link_history[now] = link_total;
       observe_returns(s);
+      follow_replay();
       decide_nospace();
       start_backlog();
       while (sched_next <= now - TAIL_READ_LEAD) begin
@@ -755,7 +836,7 @@ package ro_ref_pkg;
           note(1, $sformatf("missing tail closes %s", open_packet.describe()));
           count_event(CNT_MISSING_TAIL, now);
           store_flit(open_packet, closing);
-          added_tail = 1;
+          added_tail   = 1;
           repair_cycle = now;
         end else if (discard_rest) begin
           note(1, "head ends the discard of the previous packet, missing tail may be counted");
@@ -933,29 +1014,187 @@ package ro_ref_pkg;
     // link
     function void check_link(tm_sample_t s);
       link_flit_t flit = s.link_flit;
-      ref_flit_t expected;
-      int flow;
+      bit replayed;
+      int index;
 
       if (!s.link_valid) begin
         if (flit != '0) fail($sformatf("link fields not zero while link_valid is low: %h", flit));
         return;
       end
-      flow = int'(flit.flow);
 
-      // credits, window, sequence and CRC
+      // every flit, new or replayed, takes a credit and counts
       if (credits <= 0) fail("flit sent with no link credit");
-      if (sent_total - acked_total >= REPLAY_DEPTH)
-        fail($sformatf("flit sent with %0d flits unacknowledged", sent_total - acked_total));
       credits--;
-      sent_total++;
-      if (flit.seq != next_seq) fail($sformatf("seq %0d, expected %0d", flit.seq, next_seq));
-      next_seq = flit.seq + 1'b1;
-      if (flit.crc != link_crc(flit))
-        fail($sformatf("crc %h, expected %h (seq %0d)", flit.crc, link_crc(flit), flit.seq));
-      link_total++;
       count_event(CNT_FLIT_SENT, now);
       if (flit.tail) count_event(CNT_PKT_SENT, now);
       if (flit.tail && flit.stomp) count_event(CNT_STOMP_SENT, now);
+      if (link_broken && now > broken_cycle + REPLAY_START_LIMIT)
+        fail($sformatf(
+             "seq %0d on the link after the NAK limit ended the link at %0d", flit.seq, broken_cycle
+             ));
+      if (link_maybe_broken && now > maybe_broken_until) begin
+        link_maybe_broken = 0;
+        note(1, "the link is still up, the replay timer did not reach the NAK limit");
+      end
+
+      index = link_index(flit.seq, replayed);
+      check_order(index, flit.seq);
+      if (replayed) check_copy(flit, index);
+      last_index = index;
+      last_replayed = replayed;
+      last_link_cycle = now;
+      if (!replayed) check_new_flit(flit);
+    endfunction
+
+    // A new flit carries the next sequence number. Any other number must be one of the last
+    // REPLAY_DEPTH new flits, which 2^SEQ_W >= 2 x REPLAY_DEPTH keeps unambiguous.
+    function int link_index(seq_t seq, output bit replayed);
+      int behind = int'(seq_t'(seq_of(sent_total) - seq));
+      replayed = 0;
+      if (behind == 0) return sent_total;
+      if (behind <= REPLAY_DEPTH && copies.exists(sent_total - behind)) begin
+        replayed = 1;
+        return sent_total - behind;
+      end
+      fail($sformatf(
+           "seq %0d is neither the next new flit (%0d) nor one of the last %0d",
+           seq,
+           seq_of(
+               sent_total
+           ),
+           REPLAY_DEPTH
+           ));
+      seq_offset = int'(seq_t'(seq - seq_t'(sent_total)));
+      return sent_total;
+    endfunction
+
+    function seq_t seq_of(int index);
+      return seq_t'(index + seq_offset);
+    endfunction
+
+    // the next flit, a replay start up to REPLAY_DEPTH back, or a step over acknowledged flits
+    function void check_order(int index, seq_t seq);
+      if (last_index < 0 || index == last_index + 1) return;
+      if (index <= last_index && last_index - index <= REPLAY_DEPTH) return;
+      if (index > last_index + 1 && acked_total >= index) return;
+      fail($sformatf(
+           "seq %0d follows seq %0d, %0d acknowledged so far", seq, seq_of(last_index), acked_total
+           ));
+    endfunction
+
+    function void check_copy(link_flit_t flit, int index);
+      link_flit_t first = copies[index];
+      bit start = index <= last_index;
+      bit explained = 0;
+      int from;
+
+      // content
+      replayed_total++;
+      if (flit != first) begin
+        if (flit.crc == ~first.crc && flit.seq == first.seq) begin
+          damaged_copies++;
+          note(1, $sformatf(
+               "copy of seq %0d resent with its crc inverted, %0d other bits differ",
+               flit.seq,
+               $countones(
+                   {
+                     flit.data ^ first.data,
+                     flit.flow ^ first.flow,
+                     flit.head ^ first.head,
+                     flit.tail ^ first.tail,
+                     flit.stomp ^ first.stomp
+                   }
+               )
+               ));
+          if (flit.tail != first.tail || flit.stomp != first.stomp) begin
+            counter_high[CNT_PKT_SENT]++;
+            counter_high[CNT_STOMP_SENT]++;
+          end
+        end else begin
+          fail($sformatf(
+               "copy of seq %0d differs from its first transmission: %h, expected %h",
+               flit.seq,
+               flit,
+               first
+               ));
+        end
+      end
+      if (index < acked_at(now - COPY_RELEASE_LAG))
+        fail($sformatf(
+             "copy of seq %0d resent, acknowledged before cycle %0d",
+             flit.seq,
+             now - COPY_RELEASE_LAG
+             ));
+
+      // the NAK that this flit answers, or the one whose restart it is
+      from = nak_target > acked_total ? nak_target : acked_total;
+      if (nak_waiting && index >= nak_target && index <= from) begin
+        nak_waiting = 0;
+        restart_target = nak_target;
+        restart_until = now + RESTART_REACH;
+        explained = 1;
+        note(2, $sformatf("replay from seq %0d, NAK at %0d", flit.seq, nak_cycle));
+      end else if (start && now <= restart_until && index == restart_target) begin
+        restart_until = NEVER;
+        explained = 1;
+      end
+
+      // otherwise a NAK of n that the port took as a replay, or the timer
+      if (start && !explained) begin
+        if (now <= unsure_until && index == unsure_target) begin
+          counter_high[CNT_REPLAY]--;
+          count_event(CNT_REPLAY, unsure_cycle);
+          nak_replays++;
+          unsure_until = NEVER;
+          if (repeat_step(index))
+            fail($sformatf("replay from seq %0d beyond NAK_LIMIT %0d", flit.seq, nak_limit));
+          note(1, $sformatf("replay from seq %0d after a NAK of the next new flit", flit.seq));
+        end else if (timer_explains(index)) begin
+          count_event(CNT_REPLAY, now - REPLAY_START_LIMIT);
+          count_event(CNT_REPLAY_TIMEOUT, now - REPLAY_START_LIMIT);
+          timer_replays++;
+          if (repeat_step(index))
+            fail($sformatf(
+                 "timer replay from seq %0d is replay %0d in a row, NAK_LIMIT %0d",
+                 flit.seq,
+                 repeat_run,
+                 nak_limit
+                 ));
+          note(1, $sformatf("timer replay from seq %0d", flit.seq));
+        end else begin
+          fail($sformatf(
+               "replay from seq %0d without an accepted NAK or a timer expiry (earliest %0d)",
+               flit.seq,
+               timer_earliest()
+               ));
+        end
+      end
+      last_replay_flit = now;
+      last_replay_activity = now;
+    endfunction
+
+    function int acked_at(int cycle);
+      int oldest;
+      if (acked_history.exists(cycle)) return acked_history[cycle];
+      if (acked_history.num() == 0) return acked_total;
+      void'(acked_history.first(oldest));
+      if (cycle < oldest) return acked_history[oldest];
+      return acked_total;
+    endfunction
+
+    function void check_new_flit(link_flit_t flit);
+      ref_flit_t expected;
+      int flow = int'(flit.flow);
+
+      if (sent_total - acked_total >= REPLAY_DEPTH)
+        fail($sformatf("flit sent with %0d flits unacknowledged", sent_total - acked_total));
+      if (flit.crc != link_crc(flit))
+        fail($sformatf("crc %h, expected %h (seq %0d)", flit.crc, link_crc(flit), flit.seq));
+      copies[sent_total] = flit;
+      if (copies.exists(sent_total - 2 * REPLAY_DEPTH))
+        copies.delete(sent_total - 2 * REPLAY_DEPTH);
+      sent_total++;
+      link_total++;
       grfb_flit(flow);
       note(2, $sformatf(
            "link flow %0d head %0d tail %0d stomp %0d seq %0d",
@@ -1096,6 +1335,10 @@ package ro_ref_pkg;
       if (packet == null) return null;
       packet.started = 1;
       packet.link_head_cycle = now;
+      if (packet.timed && last_replay_activity >= packet.head_cycle - TAIL_READ_LEAD) begin
+        packet.timed = 0;
+        note(1, $sformatf("%s waited for a replay, latency not checked", packet.describe()));
+      end
       if (packet.timed) begin
         int latency = int'(now - packet.head_cycle);
         latency_samples++;
@@ -1180,11 +1423,19 @@ package ro_ref_pkg;
           last_activity = now;
           count_event(CNT_NAK, now);
           note(1, $sformatf("NAK of seq %0d", s.ack.seq));
+          for (int k = acked_total; k <= sent_total; k++) begin
+            if (seq_of(k) == s.ack.seq) begin
+              record.acks = int'(k - acked_total);
+              take_nak(k);
+              break;
+            end
+          end
         end else begin
           for (int k = acked_total; k < sent_total; k++) begin
-            if (seq_t'(k) == s.ack.seq) begin
+            if (seq_of(k) == s.ack.seq) begin
               record.acks = int'(k + 1 - acked_total);
-              acked_total = k + 1;
+              take_acknowledge(k + 1);
+              repeat_run = 0;
               break;
             end
           end
@@ -1192,6 +1443,186 @@ package ro_ref_pkg;
       end
       returns.push_back(record);
       while (returns.size() > CREDIT_LOOP + 2) void'(returns.pop_front());
+    endfunction
+
+    function void take_acknowledge(int upto);
+      timer_before_accept = timer_earliest();
+      acked_total = upto;
+      last_accept_cycle = now;
+    endfunction
+
+    // A NAK of the next new flit as the link shows it may still start a replay when new flits
+    // are already read, so that replay is allowed for a few cycles and counted as possible.
+    function void take_nak(int index);
+      take_acknowledge(index);
+      if (index == sent_total) begin
+        unsure_target = index;
+        unsure_cycle  = now;
+        unsure_until  = now + REPLAY_START_LIMIT + 2;
+        counter_high[CNT_REPLAY]++;
+        nak_waiting = 0;
+        return;
+      end
+      last_replay_activity = now;
+      if (repeat_step(index)) begin
+        counter_high[CNT_REPLAY]++;
+        nak_waiting = 0;
+        if (!link_broken) begin
+          link_broken  = 1;
+          broken_cycle = now;
+          note(1, $sformatf(
+               "NAK of seq %0d is replay %0d in a row, over NAK_LIMIT %0d: the link ends",
+               seq_of(
+                   index
+               ),
+               repeat_run,
+               nak_limit
+               ));
+        end
+        return;
+      end
+      count_event(CNT_REPLAY, now);
+      nak_replays++;
+      nak_waiting  = 1;
+      nak_target   = index;
+      nak_cycle    = now;
+      nak_deadline = now + REPLAY_START_LIMIT;
+    endfunction
+
+    // returns 1 when this replay is one more than NAK_LIMIT in a row from one sequence number
+    function bit repeat_step(int from);
+      if (repeat_run > 0 && from == repeat_from) begin
+        repeat_run++;
+      end else begin
+        repeat_from = from;
+        repeat_run  = 1;
+      end
+      return repeat_run > int'(nak_limit);
+    endfunction
+
+    // replay timer bounds, with 0 standing for a timer that is off
+    function int timeout_low();
+      int value = int'(replay_timeout);
+      int other = int'(timeout_previous);
+      if (now - timeout_write_cycle > value + other + REPLAY_GAP) return value;
+      if (value == 0) return other;
+      if (other == 0 || value < other) return value;
+      return other;
+    endfunction
+
+    function int timeout_high();
+      int value = int'(replay_timeout);
+      int other = int'(timeout_previous);
+      if (now - timeout_write_cycle > value + other + REPLAY_GAP) return value;
+      if (value == 0 || other == 0) return 0;
+      return value > other ? value : other;
+    endfunction
+
+    // The timer restarts in a cycle with an accepted acknowledge, with nothing unacknowledged
+    // on the link, or with a replay running. Acknowledges are taken no earlier than they
+    // arrive, so these cycles bound the earliest expiry.
+    function int timer_earliest();
+      int base = last_accept_cycle;
+      int timeout = timeout_low();
+      if (timeout == 0 || nak_waiting || link_broken) return -NEVER;
+      if (last_all_acked_cycle > base) base = last_all_acked_cycle;
+      if (last_replay_flit - REPLAY_READ_LEAD > base) base = last_replay_flit - REPLAY_READ_LEAD;
+      if (reset_cycle + RESET_HOLD > base) base = reset_cycle + RESET_HOLD;
+      return base + timeout;
+    endfunction
+
+    function int timer_latest();
+      int base = last_accept_cycle + ACK_TAKE_LAG;
+      int timeout = timeout_high();
+      if (timeout == 0) return -NEVER;
+      if (last_all_acked_cycle + ACK_TAKE_LAG > base) base = last_all_acked_cycle + ACK_TAKE_LAG;
+      if (last_replay_flit > base) base = last_replay_flit;
+      return base + timeout;
+    endfunction
+
+    // A timer replay starts from o. It may also have expired just before a NAK was taken, whose
+    // restart lets up to two of its flits leave first.
+    function bit timer_explains(int index);
+      bit in_time = now >= timer_earliest();
+      if (!in_time && timer_before_accept <= last_accept_cycle + 1 &&
+          now <= last_accept_cycle + REPLAY_START_LIMIT + 2)
+        in_time = 1;
+      return in_time && index >= acked_at(now - COPY_RELEASE_LAG) && index <= acked_total;
+    endfunction
+
+    function bit timer_may_have_fired();
+      return sent_total > acked_total && now >= timer_earliest();
+    endfunction
+
+    // end-of-cycle checks of the replay rules
+    function void follow_replay();
+      int latest;
+      acked_history[now] = acked_total;
+      if (acked_history.num() > 2 * COPY_RELEASE_LAG) begin
+        int oldest;
+        void'(acked_history.first(oldest));
+        acked_history.delete(oldest);
+      end
+      if (sent_total == acked_total) last_all_acked_cycle = now;
+      credit_run = credit_view(now) > 0 ? credit_run + 1 : 0;
+
+      // a NAK answered by the first replayed flit within REPLAY_START_LIMIT cycles with credits
+      if (nak_waiting) begin
+        if (acked_total >= sent_total) begin
+          nak_waiting = 0;
+        end else if (credit_view(now) <= 0) begin
+          nak_deadline++;
+        end else if (now >= nak_deadline) begin
+          fail($sformatf(
+               "NAK of seq %0d taken at %0d, no replay from it by cycle %0d",
+               seq_of(
+                   nak_target
+               ),
+               nak_cycle,
+               now
+               ));
+          nak_waiting = 0;
+        end
+      end
+      if (link_broken || sent_total == acked_total) return;
+
+      // a timer replay that would pass NAK_LIMIT ends the link instead, silently
+      latest = timer_latest();
+      if (!link_maybe_broken && !nak_waiting && now >= timer_earliest() &&
+          (nak_limit == 0 || repeat_run >= int'(nak_limit) && repeat_from == acked_total)) begin
+        link_maybe_broken  = 1;
+        maybe_broken_until = latest + REPLAY_START_LIMIT + TIMER_SLACK;
+        note(1, $sformatf("the replay timer may end the link from now to %0d", latest));
+      end
+
+      // the timer must expire and its replay leave while credits last
+      if (!link_maybe_broken && !nak_waiting && latest != -NEVER &&
+          now > latest + REPLAY_START_LIMIT + TIMER_SLACK && credit_run > CREDIT_LOOP + 1 &&
+          timer_reported != latest) begin
+        timer_reported = latest;
+        fail($sformatf(
+             "no replay from seq %0d, the timer should have expired by cycle %0d",
+             seq_of(
+                 acked_total
+             ),
+             latest
+             ));
+      end
+
+      // a running replay pauses only for credits
+      if (last_replayed && !nak_waiting && !link_maybe_broken && last_index + 1 < sent_total &&
+          now - last_link_cycle > REPLAY_GAP && credit_run > REPLAY_GAP &&
+          gap_reported != last_link_cycle) begin
+        gap_reported = last_link_cycle;
+        fail($sformatf(
+             "replay stopped after seq %0d at %0d with credits, %0d flits not resent",
+             seq_of(
+                 last_index
+             ),
+             last_link_cycle,
+             sent_total - last_index - 1
+             ));
+      end
     endfunction
 
     // credits that a flit leaving in the given cycle can count on
@@ -1407,7 +1838,16 @@ package ro_ref_pkg;
 
     // registers
     function bit counter_predicted(int index);
+      if (index inside {CNT_REPLAY, CNT_REPLAY_TIMEOUT} && (link_broken || link_maybe_broken))
+        return 0;
       return !(index inside {CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE, CNT_FLOWTAB_PARITY});
+    endfunction
+
+    // a timer expiry shows on the link only once its replay has a credit
+    function bit irq_may(int bit_index);
+      if (bit_index == IRQ_LINK && (timer_may_have_fired() || link_broken || link_maybe_broken))
+        return 1;
+      return irq_high[bit_index];
     endfunction
 
     function void count_event(int index, int cycle);
@@ -1501,6 +1941,8 @@ package ro_ref_pkg;
               known = value[31:16] == '0;
             end
             REG_REPLAY_TIMEOUT: begin
+              timeout_previous = replay_timeout;
+              timeout_write_cycle = now;
               replay_timeout = value[15:0];
               known = value[31:16] == '0;
             end
@@ -1583,6 +2025,7 @@ package ro_ref_pkg;
     function void check_counter(int index, logic [31:0] value);
       logic [31:0] low = 32'(counter_low[index]);
       logic [31:0] span = 32'(counter_high[index] - counter_low[index]);
+      if (index inside {CNT_REPLAY, CNT_REPLAY_TIMEOUT} && timer_may_have_fired()) span++;
       if (!counter_predicted(index)) begin
         note(1, $sformatf("counter %s reads %0d, not predicted", counter_name(index), value));
         return;
@@ -1615,7 +2058,7 @@ package ro_ref_pkg;
       end
       for (int i = 0; i < NUM_IRQ; i++) begin
         if (!IRQ_PREDICTED[i]) continue;
-        if (value[i] < irq_low[i] || value[i] > irq_high[i])
+        if (value[i] < irq_low[i] || value[i] > irq_may(i))
           fail($sformatf("IRQ_STATUS bit %0d reads %0d, expected %0d", i, value[i], irq_low[i]));
       end
     endfunction
@@ -1628,7 +2071,7 @@ package ro_ref_pkg;
         if (!irq_enable[i]) continue;
         if (!IRQ_PREDICTED[i]) return;
         if (irq_low[i]) must = 1;
-        if (irq_high[i]) may = 1;
+        if (irq_may(i)) may = 1;
       end
       if (must && !s.irq) fail("irq low with an enabled IRQ_STATUS bit set");
       if (!may && s.irq) fail("irq high with no enabled IRQ_STATUS bit set");
@@ -1752,10 +2195,11 @@ package ro_ref_pkg;
 
     function void final_report();
       int left = 0;
+      bit held = link_broken || link_maybe_broken;
       for (int f = 0; f < NUM_FLOWS; f++) begin
         for (int k = 0; k < waiting[f].size(); k++) begin
           left++;
-          if (left <= 10)
+          if (left <= 10 && !held)
             fail($sformatf(
                  "%s never left on the link (%0d flits sent)",
                  waiting[f][k].describe(),
@@ -1763,13 +2207,18 @@ package ro_ref_pkg;
                  ));
         end
       end
-      if (left > 10) fail($sformatf("%0d accepted packets in all never left", left));
+      if (left > 10 && !held) fail($sformatf("%0d accepted packets in all never left", left));
+      if (left != 0 && held)
+        note(0, $sformatf("%0d accepted packets held by a link that the NAK limit ended", left));
       if (open_packet != null)
         note(0, $sformatf("crossbar packet still open: %s", open_packet.describe()));
       $display("ro_ref_model: %0d packets accepted, %0d sent, %0d discarded, %0d lost to reset",
                accepted_packets, sent_packets, discarded_packets, lost_packets);
       $display("ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open",
                link_total, resets, branch_splits, branches.size());
+      $display(
+          "ro_ref_model: %0d flits replayed, %0d with an inverted crc, %0d NAK replays, %0d timer replays",
+          replayed_total, damaged_copies, nak_replays, timer_replays);
       $display("ro_ref_model: idle-port latency max %0d over %0d samples", latency_worst,
                latency_samples);
       $display("ro_ref_model: utilization %0.4f over %0d cycles", utilization(), util_cycles);
