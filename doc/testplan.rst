@@ -337,7 +337,7 @@ Long runs
 ~~~~~~~~~
 
 The runs of ``dv/tests/cases/long.txt`` take minutes and stay outside CI. Their times were taken
-with the three runs in parallel on one machine.
+with the three runs in parallel on one machine, which took 93 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -348,16 +348,16 @@ with the three runs in parallel on one machine.
      - Cycles per second
    * - ``utilization_long``
      - 2,038,000
-     - 137 s
-     - 14,900
+     - 93 s
+     - 22,000
    * - ``fairness_long``
      - 3,802,000
-     - 123 s
-     - 31,000
+     - 79 s
+     - 48,000
    * - ``rc_wrap`` (full size)
      - 939,000
-     - 43 s
-     - 21,600
+     - 29 s
+     - 32,000
 
 The speed of the full design depends on the load, because the testbench and the reference model
 do more work per cycle with 1-flit packets than with long ones.
