@@ -11,7 +11,7 @@ SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth long clean
 
 all: ci
 
@@ -51,6 +51,12 @@ test-verilator:
 
 elab:
 	$(ELAB_RUN) -f $(RTL_F)
+
+# runs too long for CI: the utilization sweep, the 2,000-round fairness run and a full-width RC wrap
+long:
+	python3 scripts/run_tests.py --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --define-prefix '$(SIM_DEFINE_PREFIX)' --jobs $(JOBS) --out $(BUILD)/long --timeout 3600 \
+	  dv/tests/cases/long.txt
 
 # deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test
 mutants:
