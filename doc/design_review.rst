@@ -58,8 +58,10 @@ First review
      - no pointer RAM exists, so nothing to test
    * - The replay buffer had no protection.
      - medium
-     - Replay data carries SECDED in its sideband; a sequence number NAKed past a limit is fatal.
-     - not built: replay
+     - Replay copies carry SECDED check bits; more than ``NAK_LIMIT`` replays in a row from one
+       sequence number are a fatal link error.
+     - egress unit test (replay RAM single-bit error corrected, NAK limit); go-back-N models of
+       ``make model``
    * - The scheduler tables needed more ports than their storage had.
      - high
      - A per-table access budget: C and phi each 1R1W, EC read at activation (started in the
@@ -75,7 +77,8 @@ First review
      - medium
      - Simulation speed is measured and the long runs are placed where CI time allows; the RC wrap
        also runs at the proof size.
-     - ``rc_wrap``, run times in the ``make test`` output
+     - ``rc_wrap`` at the proof size in ``make test``; ``make long`` runs the 2,000-round fairness
+       run and a full-width RC wrap (the full design simulates at 22,000 to 48,000 cycles a second)
 
 Second review
 -------------
@@ -113,9 +116,9 @@ Second review
    * - A write that must share the bank being read delays the read, and a 128-flit packet written
        into the last free bank idles the link for 128 cycles.
      - medium
-     - Still open: the read waits for the write in this design. The fix under consideration gives
-       the read priority and holds the write in an ingress skid register with ``xbar_ready`` low.
-     - open, listed in the known issues
+     - Fixed: the read has priority, the buffer stalls the write, and the ingress holds it with
+       its skid register and ``xbar_ready`` low.
+     - buffer unit test ``fbuf_bank`` (127 read cycles lost before, 0 after); ``utilization``
    * - Deferring the quantum update to selection would apply a value written while the flow is
        backlogged.
      - medium
