@@ -550,7 +550,8 @@ Writes to read-only registers are ignored without error.
      - STATUS
      - RO
      - 0
-     - bit 0 FATAL_ACCOUNTING (sticky), bits 12:8 error log entries, bit 16 error log overflow
+     - bit 0 FATAL_ACCOUNTING (sticky), bit 1 FATAL_LINK (sticky, set in the cycle after the
+       NAK limit is exceeded), bits 12:8 error log entries, bit 16 error log overflow
    * - 0x0010
      - IRQ_STATUS
      - W1C

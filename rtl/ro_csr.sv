@@ -34,7 +34,8 @@ module ro_csr
     input  logic                                     guard_csr_log_overflow,
     output logic                                     csr_guard_log_pop,
     output logic                                     csr_guard_log_clear_overflow,
-    input  logic                                     guard_csr_fatal_accounting
+    input  logic                                     guard_csr_fatal_accounting,
+    input  logic                                     egr_csr_fatal_link
 );
 
   localparam int LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
@@ -66,6 +67,7 @@ module ro_csr
 
   // status and error log fields
   localparam int STATUS_FATAL_BIT = 0;
+  localparam int STATUS_FATAL_LINK_BIT = 1;
   localparam int STATUS_LOG_COUNT_LSB = 8;
   localparam int STATUS_LOG_OVERFLOW_BIT = 16;
   localparam int ENTRY_TYPE_LSB = 0;
@@ -135,6 +137,7 @@ module ro_csr
   logic [NUM_IRQ-1:0] irq_enable_q;
   logic irq_q;
   logic fatal_prev_q;
+  logic fatal_link_prev_q;
   logic overflow_prev_q;
 
   logic log_pop_q;
@@ -282,7 +285,8 @@ module ro_csr
         events.discard_nospace;
     irq_set[IRQ_STALL] = events.stall_timeout;
     irq_set[IRQ_LINK] = events.nak || events.ack_damaged || events.replay_timeout;
-    irq_set[IRQ_FATAL] = guard_csr_fatal_accounting && !fatal_prev_q;
+    irq_set[IRQ_FATAL] = (guard_csr_fatal_accounting && !fatal_prev_q) ||
+        (egr_csr_fatal_link && !fatal_link_prev_q);
     irq_set[IRQ_FLOWTAB] = events.flowtab_parity;
     irq_set[IRQ_ERRLOG_OVERFLOW] = guard_csr_log_overflow && !overflow_prev_q;
   end
@@ -301,6 +305,7 @@ module ro_csr
       irq_enable_q <= '0;
       irq_q <= 1'b0;
       fatal_prev_q <= 1'b0;
+      fatal_link_prev_q <= 1'b0;
       overflow_prev_q <= 1'b0;
     end else begin
       if (irq_status_en) irq_status_q <= irq_status_d;
@@ -309,6 +314,7 @@ module ro_csr
       irq_q <= |((irq_status_en ? irq_status_d : irq_status_q) &
                  (irq_enable_en ? irq_enable_d : irq_enable_q));
       fatal_prev_q <= guard_csr_fatal_accounting;
+      fatal_link_prev_q <= egr_csr_fatal_link;
       overflow_prev_q <= guard_csr_log_overflow;
     end
   end
@@ -323,6 +329,7 @@ module ro_csr
       SEL_CTRL:           read_value[0] = cfg_q.quarantine_hold;
       SEL_STATUS: begin
         read_value[STATUS_FATAL_BIT] = guard_csr_fatal_accounting;
+        read_value[STATUS_FATAL_LINK_BIT] = egr_csr_fatal_link;
         read_value[STATUS_LOG_COUNT_LSB+:LOG_COUNT_W] = guard_csr_log_count;
         read_value[STATUS_LOG_OVERFLOW_BIT] = guard_csr_log_overflow;
       end

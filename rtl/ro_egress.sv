@@ -18,6 +18,7 @@ module ro_egress
     input  link_ack_t                         ack,
     output logic                              egr_guard_err_valid,
     output err_report_t                       egr_guard_err,
+    output logic                              egr_csr_fatal_link,
     output tm_events_t                        egr_events
 );
 
@@ -531,6 +532,8 @@ module ro_egress
       err_q <= err_d;
     end
   end
+
+  assign egr_csr_fatal_link = fatal_q;
 
   assign egr_guard_err_valid = err_valid_q;
   assign egr_guard_err = err_q;

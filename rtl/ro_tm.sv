@@ -99,6 +99,7 @@ module ro_tm
   logic csr_guard_log_pop;
   logic csr_guard_log_clear_overflow;
   logic guard_csr_fatal_accounting;
+  logic egr_csr_fatal_link;
 
   ro_reset_sync u_reset_sync (
     .clk        (clk),
@@ -299,6 +300,7 @@ module ro_tm
     .ack                    (ack),
     .egr_guard_err_valid    (egr_guard_err_valid),
     .egr_guard_err          (egr_guard_err),
+    .egr_csr_fatal_link     (egr_csr_fatal_link),
     .egr_events             (egr_events)
   );
 
@@ -360,7 +362,8 @@ module ro_tm
     .guard_csr_log_overflow        (guard_csr_log_overflow),
     .csr_guard_log_pop             (csr_guard_log_pop),
     .csr_guard_log_clear_overflow  (csr_guard_log_clear_overflow),
-    .guard_csr_fatal_accounting    (guard_csr_fatal_accounting)
+    .guard_csr_fatal_accounting    (guard_csr_fatal_accounting),
+    .egr_csr_fatal_link            (egr_csr_fatal_link)
   );
 
 endmodule

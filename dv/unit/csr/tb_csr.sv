@@ -52,6 +52,7 @@ module tb_csr;
   logic csr_guard_log_pop;
   logic csr_guard_log_clear_overflow;
   logic guard_csr_fatal_accounting;
+  logic egr_csr_fatal_link;
 
   int errors;
   int expected_count[NUM_COUNTERS];
@@ -84,7 +85,8 @@ module tb_csr;
       .guard_csr_log_overflow       (guard_csr_log_overflow),
       .csr_guard_log_pop            (csr_guard_log_pop),
       .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
-      .guard_csr_fatal_accounting   (guard_csr_fatal_accounting)
+      .guard_csr_fatal_accounting   (guard_csr_fatal_accounting),
+      .egr_csr_fatal_link           (egr_csr_fatal_link)
   );
 
   initial begin
@@ -484,6 +486,20 @@ module tb_csr;
     write_check(ERRLOG_CTRL, 32'h1);
     read_check(STATUS, 32'h0000_0001);
     read_check(IRQ_STATUS, 0);
+
+    // a broken link raises FATAL again while the accounting fault is still held
+    @(negedge clk);
+    egr_csr_fatal_link = 1'b1;
+    repeat (2) @(negedge clk);
+    check("irq on fatal link", 32'(irq), 1);
+    read_check(IRQ_STATUS, 32'h20);
+    read_check(STATUS, 32'h3);
+    write_check(IRQ_STATUS, 32'h20);
+    read_check(IRQ_STATUS, 0);
+    read_check(STATUS, 32'h3);
+    check("irq with fatal link held", 32'(irq), 0);
+    @(negedge clk);
+    egr_csr_fatal_link = 1'b0;
     write_check(IRQ_ENABLE, 0);
   endtask
 
@@ -664,6 +680,7 @@ module tb_csr;
       errors++;
     end
     guard_csr_fatal_accounting = 1'b0;
+    egr_csr_fatal_link = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     for (int i = 0; i < NUM_COUNTERS; i++) expected_count[i] = 0;
@@ -688,6 +705,7 @@ module tb_csr;
     log_push_entry = '0;
     log_set_overflow = 1'b0;
     guard_csr_fatal_accounting = 1'b0;
+    egr_csr_fatal_link = 1'b0;
 
     apply_reset();
     check_reset_values();

@@ -23,6 +23,8 @@ module tb_egress;
   logic egr_guard_err_valid;
   err_report_t egr_guard_err;
   tm_events_t egr_events;
+  logic egr_csr_fatal_link;
+  logic fatal_link_seen;
 
   int errors = 0;
 
@@ -88,6 +90,7 @@ module tb_egress;
       .ack                   (ack),
       .egr_guard_err_valid   (egr_guard_err_valid),
       .egr_guard_err         (egr_guard_err),
+      .egr_csr_fatal_link    (egr_csr_fatal_link),
       .egr_events            (egr_events)
   );
 
@@ -375,6 +378,25 @@ module tb_egress;
   int corrected_count;
   int uncorrectable_count;
   int limit_count;
+
+  // fatal link status rises with the NAK limit report and holds until reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_link_seen <= 1'b0;
+    end else begin
+      fatal_link_seen <= egr_csr_fatal_link;
+      if (egr_csr_fatal_link && !fatal_link_seen &&
+          !(egr_guard_err_valid && egr_guard_err.err_type == ERR_NAK_LIMIT)) begin
+        $error("fatal link status rose without the NAK limit report");
+        errors++;
+      end
+      if (!egr_csr_fatal_link &&
+          (fatal_link_seen || (egr_guard_err_valid && egr_guard_err.err_type == ERR_NAK_LIMIT))) begin
+        $error("fatal link status low after the NAK limit");
+        errors++;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -849,6 +871,10 @@ module tb_egress;
     source_limit  = issued_count + 1;
     source_enable = 1'b1;
     wait_link_seq(target);
+    if (egr_csr_fatal_link) begin
+      $error("fatal link status before the NAK limit");
+      errors++;
+    end
     u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd3);
     u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd40);
     repeat (400) @(negedge clk);
@@ -864,6 +890,10 @@ module tb_egress;
     repeat (100) @(negedge clk);
     if (received_count != silent_from || egr_fbuf_read_ok) begin
       $error("link not silent after the NAK limit");
+      errors++;
+    end
+    if (!egr_csr_fatal_link) begin
+      $error("fatal link status low after the NAK limit");
       errors++;
     end
     source_enable = 1'b0;
