@@ -25,6 +25,38 @@ reason. A quantum write that completes one cycle before an activation or in the 
 or may not be seen. In that case the model keeps both scheduler states and drops the one that
 the next link heads contradict.
 
+The link stream is split into new and replayed flits by sequence number. A flit that carries the
+number after the last new flit is new. Any other number must belong to one of the last
+``REPLAY_DEPTH`` new flits, which is unambiguous because 2^``SEQ_W`` is at least twice
+``REPLAY_DEPTH``. Only new flits are matched against packets, place scheduler cycles, free buffer
+entries, take window slots and count toward the fairness bound. Every flit takes a credit and
+counts in ``flit_sent``, ``pkt_sent`` and ``stomp_sent``.
+
+A replayed flit must equal its first transmission in every field. The exception is a copy whose
+``crc`` is the inverse of the first one, which the port sends after an uncorrectable error in its
+replay RAM. The model cannot predict such copies, so it accepts them with the other fields
+unchecked, counts them and reports each one in verbose output.
+
+Acknowledges are judged by the table of the specification against the flits seen on the link. An
+accepted NAK of s acknowledges the flits before s and must be answered by a copy of s within 6
+cycles. Every cycle in which the port may lack a credit extends that limit by one. A replay start
+is a copy whose number does not exceed that of the previous flit, and it must follow an accepted
+NAK of that number or a timer expiry. The model bounds the expiry from the cycles that restart
+the timer: the last accepted acknowledge, the last cycle with every link flit acknowledged and the
+last replayed flit. The earliest expiry is ``REPLAY_TIMEOUT`` cycles after the latest of these,
+taking the replayed flit 4 cycles early. The latest is ``REPLAY_TIMEOUT`` cycles after them with
+the two acknowledge events taken 2 cycles late, and the first copy must leave within 10 cycles of
+it once credits are available. A replay runs in order up to the last new flit and pauses only for
+credits, so 16 cycles without a flit while credits are available is an error. A copy of a flit
+that was acknowledged 10 or more cycles before it leaves is an error as well.
+
+Replays in a row from one sequence number are counted, and an accepted ACK restarts the count. A
+NAK that would pass ``NAK_LIMIT`` ends the link, and a flit more than 6 cycles later is an error. A
+timer replay that would pass the limit leaves nothing on the link. Once the timer may have expired
+in that state, the model accepts a silent link and no longer expects the packets to drain. A NAK
+of the next new flit as the link shows it may still start a replay at the port, because new flits
+can be read and not yet sent. That replay is accepted for 8 cycles and counted as possible.
+
 .. list-table::
    :header-rows: 1
 
@@ -34,17 +66,21 @@ the next link heads contradict.
      - the flow of every packet that starts on the link, and its head at least 4 cycles after
        the selection
    * - Link flits
-     - data, flow, ``head``, ``tail``, ``stomp``, ``seq`` and ``crc``, in order with no gap or
-       extra flit, zero fields while ``link_valid`` is low, no flit of an open packet earlier
-       than 5 cycles after its transfer
+     - data, flow, ``head``, ``tail``, ``stomp``, ``seq`` and ``crc`` of new flits, in order
+       with no gap or extra flit, zero fields while ``link_valid`` is low, no flit of an open
+       packet earlier than 5 cycles after its transfer
+   * - Replay
+     - copies equal to their first transmission or with an inverted ``crc``, the order rule of
+       the link, every replay start after an accepted NAK or a timer expiry, the first copy
+       within 6 cycles of a NAK, the timer expiry, the NAK limit
    * - Credits and window
-     - no flit without a credit or with ``REPLAY_DEPTH`` flits unacknowledged, and returns
-       that never exceed ``LINK_CREDITS``
+     - no flit without a credit, no new flit with ``REPLAY_DEPTH`` flits unacknowledged, and
+       returns that never exceed ``LINK_CREDITS``
    * - ``xbar_ready``
      - high while a stored packet has been open for 2 cycles, and while at least
        ``MAX_PKT_LEN`` + 1 entries are free counting only entries read 5 or more cycles earlier
    * - Latency
-     - exactly 6 cycles for a head at an idle port
+     - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``
      - high whenever the flow surely holds its cap, low whenever it surely does not, outside
        the ``NUM_FLOWS`` + 4 cycles after a ``FLOW_CAP`` write
@@ -63,7 +99,13 @@ accepts both values.
 
 The model does not predict ECC errors, flowtab parity errors or the error log, so it does not
 compare ``ecc_corrected``, ``ecc_uncorrectable``, ``flowtab_parity``, ERRLOG_ENTRY, the log
-fields of STATUS or the IRQ_STATUS bits that follow them.
+fields of STATUS or the IRQ_STATUS bits that follow them. Error log types 11, 12 and 13 of the
+link are not predicted either.
+
+``nak`` and ``replay`` are counted when the NAK arrives, and ``replay`` and ``replay_timeout``
+when the first copy of a timer replay leaves. While the timer may have expired without a copy on
+the link yet, these two counters and the LINK bit of IRQ_STATUS may read one higher. After the NAK
+limit has or may have ended the link, the two counters are not compared.
 
 A head that follows a missing tail, or that arrives while the rest of a cut or discarded packet
 is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries. The interface does not say
@@ -78,13 +120,13 @@ The idle-port latency is the number of cycles from the transfer of a head to its
 link, taken only for a head that finds no other accepted packet in the port and a credit and a
 replay slot free.
 
-Utilization is the fraction of counted cycles that carry a flit on the link. A cycle is counted
+Utilization is the fraction of counted cycles that carry a flit on the link, new or replayed. A cycle is counted
 when a stored flit has waited at least 6 cycles (the idle-port latency) and a credit and a replay
 slot are free by returns and acknowledges at least 5 cycles old, which the port must have seen.
 
 The Generalized Relative Fairness Bound follows Definition 2 of "Eligibility-Based Round Robin
 for fair and efficient packet scheduling in wormhole switching networks", section 4.2, with
-rho_i/C = phi_i/F. W_i counts the flits of flow i as they leave on the link. phi_i is the
+rho_i/C = phi_i/F. W_i counts the new flits of flow i as they leave on the link. phi_i is the
 configured quantum of flow i when its first packet is accepted, and F is the sum of these quanta
 over the flows that carried traffic. Flow j is continuously backlogged from the arrival of a
 packet at the scheduler while it was idle until the tail of its last waiting packet leaves on

@@ -1161,11 +1161,19 @@ package ro_ref_pkg;
                  nak_limit
                  ));
           note(1, $sformatf("timer replay from seq %0d", flit.seq));
+        end else if (link_broken) begin
+          fail($sformatf(
+               "replay from seq %0d after the NAK limit ended the link at %0d",
+               flit.seq,
+               broken_cycle
+               ));
         end else begin
           fail($sformatf(
-               "replay from seq %0d without an accepted NAK or a timer expiry (earliest %0d)",
+               "replay from seq %0d without an accepted NAK or a timer expiry%s",
                flit.seq,
-               timer_earliest()
+               timer_earliest() == -NEVER ? "" : $sformatf(
+                   " (timer expires at %0d or later)", timer_earliest()
+               )
                ));
         end
       end
