@@ -51,11 +51,14 @@ credits, so 16 cycles without a flit while credits are available is an error. A 
 that was acknowledged 10 or more cycles before it leaves is an error as well.
 
 Replays in a row from one sequence number are counted, and an accepted ACK restarts the count. A
-NAK that would pass ``NAK_LIMIT`` ends the link, and a flit more than 6 cycles later is an error. A
-timer replay that would pass the limit leaves nothing on the link. Once the timer may have expired
-in that state, the model accepts a silent link and no longer expects the packets to drain. A NAK
-of the next new flit as the link shows it may still start a replay at the port, because new flits
-can be read and not yet sent. That replay is accepted for 8 cycles and counted as possible.
+NAK that would pass ``NAK_LIMIT`` ends the link, and a flit more than 6 cycles later is an error.
+STATUS.FATAL_LINK must read 1 from 6 cycles after that NAK, the FATAL bit of IRQ_STATUS must be
+set, and FATAL_LINK must read 0 while the link is up. A timer replay that would pass the limit
+leaves nothing on the link. Once the timer may have expired in that state, the model accepts a
+silent link, either value of FATAL_LINK and the FATAL bit, and no longer expects the packets to
+drain. A NAK of the next new flit as the link shows it may still start a replay at the port,
+because new flits can be read and not yet sent. That replay is accepted for 8 cycles and counted as
+possible.
 
 .. list-table::
    :header-rows: 1
@@ -120,9 +123,10 @@ The idle-port latency is the number of cycles from the transfer of a head to its
 link, taken only for a head that finds no other accepted packet in the port and a credit and a
 replay slot free.
 
-Utilization is the fraction of counted cycles that carry a flit on the link, new or replayed. A cycle is counted
-when a stored flit has waited at least 6 cycles (the idle-port latency) and a credit and a replay
-slot are free by returns and acknowledges at least 5 cycles old, which the port must have seen.
+Utilization is the fraction of counted cycles that carry a flit on the link, new or replayed. A
+cycle is counted when a stored flit has waited at least 6 cycles (the idle-port latency) and a
+credit and a replay slot are free by returns and acknowledges at least 5 cycles old, which the port
+must have seen.
 
 The Generalized Relative Fairness Bound follows Definition 2 of "Eligibility-Based Round Robin
 for fair and efficient packet scheduling in wormhole switching networks", section 4.2, with

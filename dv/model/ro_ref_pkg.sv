@@ -1478,6 +1478,7 @@ package ro_ref_pkg;
         if (!link_broken) begin
           link_broken  = 1;
           broken_cycle = now;
+          irq_event(IRQ_FATAL, now);
           note(1, $sformatf(
                "NAK of seq %0d is replay %0d in a row, over NAK_LIMIT %0d: the link ends",
                seq_of(
@@ -1855,6 +1856,7 @@ package ro_ref_pkg;
     function bit irq_may(int bit_index);
       if (bit_index == IRQ_LINK && (timer_may_have_fired() || link_broken || link_maybe_broken))
         return 1;
+      if (bit_index == IRQ_FATAL && link_maybe_broken) return 1;
       return irq_high[bit_index];
     endfunction
 
@@ -1988,6 +1990,12 @@ package ro_ref_pkg;
           REG_CTRL: expected = 32'(ctrl_hold);
           REG_STATUS: begin
             if (s.apb_rdata[0]) fail("STATUS.FATAL_ACCOUNTING is set");
+            if (s.apb_rdata[1] && !link_broken && !link_maybe_broken)
+              fail("STATUS.FATAL_LINK is set with the link up");
+            if (!s.apb_rdata[1] && link_broken && now > broken_cycle + REPLAY_START_LIMIT)
+              fail($sformatf(
+                   "STATUS.FATAL_LINK is clear, the NAK limit ended the link at %0d", broken_cycle
+                   ));
             compare = 0;
           end
           REG_IRQ_STATUS: begin
