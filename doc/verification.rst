@@ -80,8 +80,9 @@ possible.
      - no flit without a credit, no new flit with ``REPLAY_DEPTH`` flits unacknowledged, and
        returns that never exceed ``LINK_CREDITS``
    * - ``xbar_ready``
-     - high while a stored packet has been open for 2 cycles, and while at least
-       ``MAX_PKT_LEN`` + 1 entries are free counting only entries read 5 or more cycles earlier
+     - high while a stored packet has been open for 2 cycles, except for up to ``BANK_DEPTH`` + 2
+       cycles in a row with at most ``BANK_DEPTH`` + 2 entries free, and high while at least
+       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier
    * - Latency
      - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``

@@ -21,6 +21,7 @@ package ro_ref_pkg;
   localparam int TIMER_SLACK = 4;
   localparam int RESTART_REACH = 4;
   localparam int REPLAY_GAP = 16;
+  localparam int HELD_WRITE_SLACK = 2;
   // a replayed flit may be read just before the acknowledge of its copy is taken
   localparam int COPY_RELEASE_LAG = 10;
   // the timer restarts no earlier than this many cycles before the last replayed flit leaves
@@ -421,6 +422,7 @@ package ro_ref_pkg;
     int resets;
     int reset_cycle;
     int repair_cycle;
+    int ready_low_run;
 
     // crossbar
     bit previous_valid;
@@ -556,6 +558,7 @@ package ro_ref_pkg;
       verbose = 0;
       now = 0;
       repair_cycle = -10;
+      ready_low_run = 0;
       errors = 0;
       warnings = 0;
       resets = 0;
@@ -940,13 +943,23 @@ package ro_ref_pkg;
     // room for a whole packet. Entries count as free only 5 cycles after their read.
     function void check_ready(tm_sample_t s);
       int used;
+      ready_low_run = s.xbar_ready ? 0 : ready_low_run + 1;
       if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
       // the intake writes the added stomp flit in the cycle after the new head
       if (now == repair_cycle + 1) return;
-      if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2)
-        fail($sformatf("xbar_ready low while %s is open", open_packet.describe()));
       used = int'(stored_total - reads_until(now - CREDIT_LOOP));
       foreach (pending_nospace[k]) used += pending_nospace[k].flits.size();
+
+      // a write held back by the read bank needs every free entry in that bank
+      if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2 &&
+          (BUF_FLITS - used > BANK_DEPTH + HELD_WRITE_SLACK ||
+           ready_low_run > BANK_DEPTH + HELD_WRITE_SLACK))
+        fail($sformatf(
+             "xbar_ready low for %0d cycles while %s is open, %0d entries free",
+             ready_low_run,
+             open_packet.describe(),
+             BUF_FLITS - used
+             ));
       if (BUF_FLITS - used >= MAX_PKT_LEN + 1)
         fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
     endfunction
