@@ -158,7 +158,8 @@ other flits. ``parity[k]`` is even parity over ``data[64k+63:64k]`` (the XOR of 
 and the parity bit is 0).
 
 ``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
-when at least ``MAX_PKT_LEN`` entries are free once every transferred flit is stored, or when a
+when at least ``MAX_PKT_LEN`` entries (the parameter, not the register) are free once every
+transferred flit is stored, or when a
 packet is open and the port owes fewer than two buffer writes. A head is therefore accepted only
 with room for the longest packet, and the flits of an open packet always find space. The port
 owes a second write after a missing tail (the added stomp flit, see "Errors") and while a write is
@@ -169,7 +170,8 @@ before the flit leaves on the link), so the decision for a flit transferred in c
 entries read up to cycle t-1.
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
-count grows by the packet's stored length when its tail is stored and shrinks by the packet's sent
+count grows by the packet's stored length when its tail is stored. It shrinks by the flits of an
+ended packet that the port frees without sending, when they are freed, and by the packet's sent
 length when its tail is read for the link. A tail transferred in cycle t is counted in
 ``xbar_xoff`` from cycle t+3 at the latest, and a tail that leaves on the link in cycle u is
 uncounted from cycle u at the latest. A new ``FLOW_CAP`` is applied to every flow within
@@ -219,7 +221,8 @@ Window. At most ``REPLAY_DEPTH`` flits are unacknowledged, counting the flits al
 the buffer that have not reached the link yet. A flit acknowledged in cycle t frees its slot for a
 flit that leaves in cycle t+5 at the latest.
 
-Latency. A head transferred in cycle t at an idle port (no packet in service, nothing queued,
+Latency. A head transferred in cycle t at an idle port (no packet in service, nothing queued, no
+replay running,
 credits and window available) is on the link in cycle t+6. After the first flit of a packet, a flit
 leaves in every cycle while the flit has arrived, credits and window are available and no replay
 runs. A flit of an open packet transferred in cycle t can leave in
@@ -231,7 +234,8 @@ Acknowledges
 ``check`` is a CRC-8 with polynomial 0x07, initial value 0, no reflection and no final inversion,
 over {``nak``, ``seq``} from its most significant bit. An acknowledge with a wrong ``check`` is
 dropped, counted (``ack_damaged``) and logged. The others are taken as follows, where the oldest
-unacknowledged flit is o and the next new flit will get n.
+unacknowledged flit is o and the next new flit will get n. A flit gets its sequence number when it
+reaches the link, so flits read from the buffer that have not left yet are not counted in o .. n-1.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +317,8 @@ No other ``seq`` can arrive with a good ``crc``.
 
 A NAK for e is pending from the cycle it is sent until the flit e is accepted, so one damaged
 flit and the flits behind it give a single NAK. An ACK that is due may be merged with later ones
-into one ACK of the last accepted flit, but it must be sent within a bounded delay. A receiver that
+into one ACK of the last accepted flit, but it must be sent within 16 cycles, so that an ACK
+reaches the port at most 64 cycles after its flit left (the 48-cycle loop plus that delay). A receiver that
 did not answer a copy with an ACK would leave the port replaying for ever after the last ACK of a
 transfer is lost. Acknowledges reach the port in the order they were sent.
 
@@ -496,19 +501,28 @@ charged for the flits it sent, the ending flit included, except after a double-b
 
 * A poisoned flit (ingress parity error) is sent as the packet's last flit, with ``tail`` and
   ``stomp`` set.
-* After a double-bit error on flit k of a packet, the packet ends with flit k, or with flit k+1 when
-  that flit was read in the cycle after flit k. The last flit has ``tail`` and ``stomp`` set. The flow
-  is not charged. It gets a fresh quantum (C = phi, EC = RC) and returns to the lists with the rest
-  of its queue intact. This is the flow's quarantine: it takes the flow out of scheduling for the
+* After a double-bit error on flit k of a packet, the packet ends with flit k, or with flit k+1 of
+  the same packet when that flit was read in the cycle after flit k. The last flit has ``tail`` and
+  ``stomp`` set. The scheduler sees this end in the cycle after flit k was read. The flow is not
+  charged. It gets a fresh quantum (C = phi, EC = RC) and returns to the lists with the rest of its
+  queue intact. When flit k is the packet's own tail, the packet has already been charged in the
+  cycle of that read, so the tail only gets ``stomp`` set, the charge stands and no fresh quantum
+  is given. This is the flow's quarantine: it takes the flow out of scheduling for the
   one packet only, and its arrivals are accepted throughout. With CTRL.QUARANTINE_HOLD set the flow
   instead stays out of scheduling until software writes its number to QUARANTINE_RELEASE.
 * A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
-  loses no packet.
+  loses no packet. The fresh quantum takes the flow's phi, or the configured quantum when phi
+  itself is damaged. CTRL.QUARANTINE_HOLD does not apply to it.
+* A held flow keeps accepting arrivals, so with CTRL.QUARANTINE_HOLD set FLOW_CAP should be at most
+  ``BUF_FLITS`` - ``MAX_PKT_LEN``. A larger cap lets a held flow fill the buffer and stop the
+  intake for every flow.
 * Stall timeout. When the packet in service has a credit and a window slot but its next flit has
   not arrived for ``STALL_LIMIT`` consecutive cycles (0 disables the watchdog), a flit of zero data
   with the packet's flow and ``tail`` and ``stomp`` set ends it, and the rest of that packet is
-  discarded at intake. A stall caused by missing credits or a full window never fires the
-  watchdog, so a blocked link holds the packet. Counted ``stall_timeout``, logged.
+  discarded at intake. A flit has arrived once it is written to the buffer. The added flit takes a
+  credit and a window slot like any flit. A stall caused by missing credits, a full window or a
+  running replay never fires the watchdog, so a blocked link holds the packet. Counted
+  ``stall_timeout``, logged.
 * When a stomp closes a packet that is still open at intake, the flow's count first takes the
   flits stored so far, then loses the flits released. The later flits of that packet are discarded
   at intake and change no count.
