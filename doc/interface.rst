@@ -258,7 +258,8 @@ NAK, timer expiry, damaged acknowledge, and an event that loses this choice is o
 Replay
 ~~~~~~
 
-A replay starts in the cycle t in which a NAK is accepted or the replay timer expires. From cycle
+A replay starts in the cycle t in which a NAK is accepted (the cycle it is on the port) or the
+replay timer expires. From cycle
 t+1 no new flit is read from the buffer until the replay ends. Up to two new flits that were read
 before t+1 still leave, with the next sequence numbers, and then the flits from the replay's
 sequence number up to n-1 are resent in order. The first replayed flit leaves in cycle t+6 at the
@@ -269,19 +270,22 @@ when credits and window allow.
 
 The replay timer counts the cycles in which at least one flit that has been on the link is
 unacknowledged, no replay runs and no acknowledge is accepted. It restarts from 0 in every other
-cycle. A replay from o starts in the cycle in which the timer has reached ``REPLAY_TIMEOUT``, and it
+cycle. A replay from o starts in the cycle in which the timer has reached ``REPLAY_TIMEOUT`` or
+more (a smaller value written while the timer runs takes effect at once), and it
 is counted (``replay_timeout``) and logged (type 12, o in the information field). A
-``REPLAY_TIMEOUT`` of 0 turns the timer off. The timeout should exceed the round trip of 48 cycles
-plus the receiver's longest ACK delay, because a shorter one resends flits that are still being
-acknowledged. That costs link cycles only.
+``REPLAY_TIMEOUT`` of 0 turns the timer off. The timeout should exceed 64 cycles (the round trip
+of 48 cycles plus the receiver's longest ACK delay), because a shorter one resends flits that are
+still being acknowledged. With a low ``NAK_LIMIT`` such spurious replays can declare a healthy link
+broken.
 
 Every replay start is counted (``replay``). A replay that starts from the same sequence number as
 the previous replay, with no ACK accepted in between, is a repeat, whether a NAK or the timer
 started it. When more than ``NAK_LIMIT`` replays in a row start from one sequence number, the link
 is declared broken: that replay does not start, the error is logged (type 13 with the sequence
-number) and the port sends nothing after the flits already read until it is reset. STATUS does not
-show this state yet. With a ``NAK_LIMIT`` of 0 the first replay is
-already fatal. Timer-started replays count because the receiver sends only one NAK for a sequence
+number) and the port sends nothing after the flits already read until it is reset. STATUS.FATAL_LINK
+shows this state and raises the FATAL interrupt. A refused replay is not counted in ``replay``, but a
+refused timer expiry is counted in ``replay_timeout``. With a ``NAK_LIMIT`` of 0 the first replay
+is already fatal. Timer-started replays count because the receiver sends only one NAK for a sequence
 number (see below), so a copy that arrives damaged every time is NAKed once and then resent by the
 timer.
 
@@ -354,7 +358,7 @@ Requests that meet on the link
      - all three take effect
 
 On the link this gives the following order rule. Every flit carries either the sequence number
-after that of the previous flit, a sequence number up to ``REPLAY_DEPTH`` behind it (a replay
+after that of the previous flit, a sequence number up to ``REPLAY_DEPTH`` - 1 behind it (a replay
 start), or one ahead of it over acknowledged flits only.
 
 Scheduling
@@ -487,7 +491,7 @@ cycle each flit is stored, so the register should be written while no packet is 
      - yes
    * - more than ``NAK_LIMIT`` replays in a row from one sequence number
      - fatal link error: logged, the link goes silent until reset
-     - yes (STATUS and the FATAL interrupt do not show it yet)
+     - yes
    * - stall timeout
      - packet stomped, rest drained
      - no
