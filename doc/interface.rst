@@ -585,12 +585,12 @@ Writes to read-only registers are ignored without error.
    * - 0x0020
      - FLOW_CAP
      - RW
-     - 1,024
+     - ``BUF_FLITS``
      - flits a flow may hold before its xoff rises, 0 to ``BUF_FLITS``
    * - 0x0024
      - MAX_PKT_LEN
      - RW
-     - 128
+     - ``MAX_PKT_LEN``
      - over-length limit in flits, 1 to ``MAX_PKT_LEN``
    * - 0x0028
      - STALL_LIMIT
@@ -635,7 +635,7 @@ Writes to read-only registers are ignored without error.
    * - 0x1000 + 4f
      - QUANTUM[f]
      - RW
-     - 128
+     - ``MAX_PKT_LEN``
      - configured quantum of flow f, ``QUANTUM_MIN`` to ``QUANTUM_MAX``
 
 A field of a range-checked register is compared as the whole 32-bit ``pwdata``, so set upper bits
