@@ -30,6 +30,9 @@ package ro_tb_pkg;
   localparam logic [15:0] RegErrlogCtrl = 16'h0048;
   localparam logic [15:0] RegCounterBase = 16'h0100;
   localparam logic [15:0] RegQuantumBase = 16'h1000;
+  // the specification gives these two no offset yet
+  localparam logic [15:0] RegQuarantineFlow = 16'h0038;
+  localparam logic [15:0] RegQuarantineRelease = 16'h003C;
   localparam logic [31:0] IdValue = 32'h524F_0100;
 
   // counter indices, in the order of tm_events_t
@@ -43,10 +46,23 @@ package ro_tb_pkg;
   localparam int CntParityError = 9;
   localparam int CntOverlength = 10;
   localparam int CntMissingTail = 11;
+  localparam int CntEccCorrected = 12;
+  localparam int CntEccUncorrectable = 13;
+  localparam int CntStallTimeout = 15;
   localparam int CntReplay = 16;
   localparam int CntNak = 17;
   localparam int CntAckDamaged = 18;
   localparam int CntReplayTimeout = 19;
+
+  // a buffer RAM word: data, then one SECDED check byte per 64-bit word
+  localparam int RamWordW = DATA_W + NUM_WORDS * ECC_W;
+  localparam int CodeBits = WORD_W + ECC_W;
+
+  // position in the RAM word of bit b (0 to 71) of the code word that protects data word w
+  function automatic int code_bit(int word_index, int position);
+    if (position < WORD_W) return WORD_W * word_index + position;
+    return DATA_W + ECC_W * word_index + position - WORD_W;
+  endfunction
 
   function automatic logic [15:0] counter_addr(int index);
     return RegCounterBase + 16'(unsigned'(4 * index));

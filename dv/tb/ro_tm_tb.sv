@@ -37,6 +37,14 @@ module ro_tm_tb;
   // the scheduler sees a head 2 cycles after its transfer and reads 3 cycles ahead of the link,
   // so a link-side GRFB may exceed the theorem by the flits of these 5 cycles
   localparam int GrfbPipelineFlits = 5;
+  // watchdog limit of the fault tests, and how far from it the stomp flit may leave
+  localparam int StallLimitTest = 40;
+  localparam int StallSlack = 8;
+  localparam longint StallEarliest = longint'(StallLimitTest) - longint'(StallSlack);
+  localparam longint StallLatest = longint'(StallLimitTest) + longint'(StallSlack);
+  localparam int RamBitW = $clog2(RamWordW);
+  // single-bit faults are placed while at least this many flits are stored
+  localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
   typedef longint unsigned cycle_t;
   // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
@@ -265,6 +273,31 @@ module ro_tm_tb;
   bit writer_stop;
   int link_packets[NUM_FLOWS];
 
+  // the reference model follows no injected fault and no early end of a packet
+  bit model_on;
+
+  // crossbar source stopped before flit xbar_pause_index of packet xbar_pause_serial
+  int xbar_pause_serial;
+  int xbar_pause_index;
+
+  // packets that a fault may end early, and the ends seen
+  bit poison_exact;
+  int ecc_ends_allowed;
+  int ecc_ends_seen;
+  bit ecc_end_next;
+  int ecc_end_flow;
+  longint ecc_end_cycle;
+  int stall_cuts_allowed;
+  int stall_cuts_seen;
+  int stall_cut_flow;
+  longint stall_cut_cycle;
+  longint stall_cut_delay;
+  longint link_last_packet_flit;
+  string fault_event;
+  int held_flow;
+  bit flipped_entries[int];
+  int flips_done;
+
   // clock
   initial begin
     clk = 1'b0;
@@ -281,8 +314,12 @@ module ro_tm_tb;
   function automatic void end_test();
     $display("cycles simulated: %0d, link flits %0d of which %0d replayed", cycle, link_flits,
              tx_replayed);
-    model.final_report();
-    errors += int'(model.error_count());
+    if (model_on) begin
+      model.final_report();
+      errors += int'(model.error_count());
+    end else begin
+      $display("reference model off in this test");
+    end
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
@@ -586,12 +623,74 @@ module ro_tm_tb;
     end
   endfunction
 
+  // a packet ended on the link before its tail, whose rest is discarded at intake if still arriving
+  function automatic void close_early();
+    if (fault_event != "") begin
+      mark_event(fault_event);
+      fault_event = "";
+    end
+    if (intake_expect != link_expect || !intake_open || intake_drop) return;
+    intake_drop = 1'b1;
+    intake_expect = null;
+    count_known[CntFlitIn] = 1'b0;
+    count_known[CntPktIn] = 1'b0;
+  endfunction
+
+  // early ends of the watchdog and of a double-bit error, judged before the normal checks
+  function automatic bit fault_end_flit(int flow);
+    if (ecc_end_next) begin
+      ecc_end_next = 1'b0;
+      if (!(link_flit.tail && link_flit.stomp))
+        tb_error($sformatf(
+                 "flow %0d packet %0d: flit %0d after a stomped flit without tail and stomp",
+                 flow,
+                 link_expect.serial,
+                 link_index
+                 ));
+      else close_early();
+      return 1'b1;
+    end
+
+    // the added flit after the last one that arrived
+    if (stall_cuts_allowed > 0 && !link_expect.complete && link_index == link_expect.data.size()
+        && link_flit.tail && link_flit.stomp) begin
+      stall_cuts_allowed--;
+      stall_cuts_seen++;
+      stall_cut_flow  = flow;
+      stall_cut_delay = cycle - link_last_packet_flit;
+      stall_cut_cycle = cycle;
+      expected_count[CntStallTimeout]++;
+      if (link_flit.data !== '0)
+        tb_error($sformatf("flow %0d packet %0d: watchdog flit with data", flow, link_expect.serial
+                 ));
+      close_early();
+      return 1'b1;
+    end
+
+    // an uncorrectable flit is stomped and ends the packet, or the flit read after it does
+    if (ecc_ends_allowed > 0 && link_index < link_expect.data.size() && link_flit.stomp &&
+        !link_expect.stomp[link_index] &&
+        !(link_expect.loose_from >= 0 && link_index >= link_expect.loose_from)) begin
+      ecc_ends_allowed--;
+      ecc_ends_seen++;
+      ecc_end_flow  = flow;
+      ecc_end_cycle = cycle;
+      expected_count[CntEccUncorrectable]++;
+      if (link_flit.tail) close_early();
+      else ecc_end_next = 1'b1;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // scoreboard check of one link flit against what the crossbar delivered
   function automatic void score_flit();
     int flow = int'(link_flit.flow);
     bit loose;
     bit last;
     if (link_flit.head) begin
+      if (flow == held_flow)
+        tb_error($sformatf("packet of the quarantined flow %0d left before its release", flow));
       if (link_open)
         tb_error($sformatf("head of flow %0d inside a packet of flow %0d", flow, link_flow));
       link_open  = 1'b1;
@@ -615,7 +714,9 @@ module ro_tm_tb;
         tb_error($sformatf("flit of flow %0d inside a packet of flow %0d", flow, link_flow));
     end
 
-    if (link_expect != null) begin
+    if (link_expect != null && fault_end_flit(flow)) begin
+      // judged as an early end
+    end else if (link_expect != null) begin
       if (link_index >= link_expect.data.size()) begin
         tb_error($sformatf(
                  "flow %0d packet %0d: link flit %0d not delivered by the crossbar",
@@ -634,6 +735,16 @@ module ro_tm_tb;
                      link_expect.serial,
                      link_index
                      ));
+          if (poison_exact && link_index == link_expect.loose_from) begin
+            if (!link_flit.tail)
+              tb_error($sformatf(
+                       "flow %0d packet %0d: poisoned flit %0d does not end the packet",
+                       flow,
+                       link_expect.serial,
+                       link_index
+                       ));
+            else close_early();
+          end
         end else if (link_flit.stomp !== link_expect.stomp[link_index]) begin
           tb_error($sformatf(
                    "flow %0d packet %0d: flit %0d stomp %0b, expected %0b",
@@ -666,6 +777,7 @@ module ro_tm_tb;
       end
     end
     link_index++;
+    link_last_packet_flit = cycle;
     grfb_flit(flow);
 
     if (link_flit.tail) begin
@@ -1079,7 +1191,7 @@ module ro_tm_tb;
       xbar_next_flit = xbar_flit;
       xbar_next_flit.head = 1'($urandom);
       xbar_next_flit.tail = 1'($urandom);
-      if (!chance(xbar_gap_percent)) begin
+      if (!chance(xbar_gap_percent) && !xbar_paused()) begin
         if (xbar_packet == null) begin
           xbar_packet = pick_packet();
           if (xbar_packet != null) begin
@@ -1094,6 +1206,11 @@ module ro_tm_tb;
         end
       end
     end
+  endfunction
+
+  function automatic bit xbar_paused();
+    return xbar_packet != null && xbar_packet.serial == xbar_pause_serial &&
+        xbar_index == xbar_pause_index;
   endfunction
 
   function automatic tm_sample_t take_sample();
@@ -1127,7 +1244,7 @@ module ro_tm_tb;
         random_seeded = 1'b1;
       end
       cycle++;
-      model.sample(cycle_t'(cycle), take_sample());
+      if (model_on) model.sample(cycle_t'(cycle), take_sample());
 
       for (int k = HistoryDepth; k > 0; k--) xoff_history[k] = xoff_history[k-1];
       xoff_history[0] = rst_n ? xbar_xoff : '0;
@@ -2618,6 +2735,444 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // fault injection through the bank RAM models, an entry's fault lasts until it is written again
+
+  function automatic void flip_ram_bit(int entry, int bit_index);
+    int index = entry % BANK_DEPTH;
+    case (entry / BANK_DEPTH)
+      0: dut.u_fbuf.g_bank[0].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
+      1: dut.u_fbuf.g_bank[1].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
+      2: dut.u_fbuf.g_bank[2].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
+      default: dut.u_fbuf.g_bank[3].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
+    endcase
+  endfunction
+
+  // two faults in one code word would be uncorrectable, so each entry is hit once
+  function automatic int pick_entry();
+    int entry;
+    if (flipped_entries.num() >= BUF_FLITS) flipped_entries.delete();
+    do entry = random_range(0, BUF_FLITS - 1); while (flipped_entries.exists(entry));
+    flipped_entries[entry] = 1'b1;
+    return entry;
+  endfunction
+
+  function automatic void inject_single();
+    int entry = pick_entry();
+    flip_ram_bit(entry, code_bit(random_range(0, NUM_WORDS - 1), random_range(0, CodeBits - 1)));
+    flips_done++;
+  endfunction
+
+  function automatic void inject_double();
+    int entry = pick_entry();
+    int word_index = random_range(0, NUM_WORDS - 1);
+    int first = random_range(0, CodeBits - 1);
+    int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+    flip_ram_bit(entry, code_bit(word_index, first));
+    flip_ram_bit(entry, code_bit(word_index, second));
+    flips_done++;
+  endfunction
+
+  function automatic longint buffered_flits();
+    longint total = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) total += stored_now[f] - sent_now[f];
+    return total;
+  endfunction
+
+  task automatic read_counter(int index, output longint value);
+    logic [31:0] raw;
+    reg_read(counter_addr(index), raw);
+    value = longint'(raw);
+  endtask
+
+  // the first log entry of a type, the entries before it are popped
+  task automatic find_log_entry(err_type_e kind, int flow);
+    logic [31:0] value;
+    for (int i = 0; i < ERRLOG_DEPTH; i++) begin
+      reg_read(RegErrlogEntry, value);
+      if (value == 0) break;
+      if (err_type_e'(value[3:0]) == kind) begin
+        if (flow >= 0 && value[4+:FLOW_W] != flow_t'(flow))
+          tb_error($sformatf(
+                   "error log type %0d with flow %0d, expected %0d", kind, value[4+:FLOW_W], flow));
+        reg_write(RegErrlogPop, 0);
+        return;
+      end
+      reg_write(RegErrlogPop, 0);
+    end
+    tb_error($sformatf("no error log entry of type %0d", kind));
+  endtask
+
+  task automatic check_irq_bit(int irq_bit, string name);
+    logic [31:0] value;
+    reg_read(RegIrqStatus, value);
+    if (!value[irq_bit]) tb_error($sformatf("IRQ_STATUS.%s not set", name));
+    wait_cycles(2);
+    if (irq !== 1'b1) tb_error($sformatf("irq low with IRQ_STATUS.%s enabled", name));
+  endtask
+
+  // the link is held until the crossbar has been refused for a while, so the buffer is full
+  task automatic fill_buffer(int first_flow, int flows, int min_length);
+    int held = 0;
+    int next_flow = 0;
+    rx_hold = 1'b1;
+    while (held < 20) begin
+      if (xbar_pending.size() < 4) begin
+        send(first_flow + next_flow, random_range(min_length, MAX_PKT_LEN));
+        next_flow = (next_flow + 1) % flows;
+      end
+      @(posedge clk);
+      held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
+    end
+  endtask
+
+  task automatic test_ecc_single();
+    int flows = (NUM_FLOWS < 16) ? NUM_FLOWS : 16;
+    int packets = (NUM_FLOWS < 16) ? 4000 : 500;
+    longint next_flip;
+    longint corrected;
+    bit done = 1'b0;
+    reg_write(RegIrqEnable, word(1 << IRQ_ECC_CORRECTED));
+    rx_credit_delay = random_range(1, 8);
+    rx_stall_permille = 10;
+    rx_stall_max = 300;
+    xbar_gap_percent = 5;
+    next_flip = tx_new + longint'(random_range(500, 1500));
+    fork
+      begin
+        for (int i = 0; i < packets; i++) begin
+          send(random_range(0, flows - 1), random_length());
+          if (xbar_pending.size() > 32) wait_pending(16);
+        end
+        wait_crossbar_idle();
+        done = 1'b1;
+      end
+      begin
+        // about one fault per 1,000 reads, placed while the buffer holds enough to be hit
+        while (!done) begin
+          @(posedge clk);
+          if (tx_new >= next_flip && buffered_flits() > FaultFillLevel) begin
+            inject_single();
+            next_flip = tx_new + longint'(random_range(500, 1500));
+          end
+        end
+      end
+    join
+    rx_stall_permille = 0;
+    wait_drain();
+    wait_link_settled();
+    count_known[CntEccCorrected] = 1'b0;
+    check_counters();
+    read_counter(CntEccCorrected, corrected);
+    $display("MEASURE ecc_corrected %0d faults %0d reads %0d", corrected, flips_done, tx_new);
+    if (corrected == 0 || corrected > 2 * longint'(flips_done))
+      tb_error($sformatf("%0d corrected errors for %0d single-bit faults", corrected, flips_done));
+    if (corrected > 0) begin
+      check_irq_bit(IRQ_ECC_CORRECTED, "ECC_CORRECTED");
+      find_log_entry(ERR_ECC_CORRECTED, -1);
+    end
+  endtask
+
+  // one double-bit fault into a full buffer, repeated while it lands in a free entry
+  task automatic ecc_double_hit(int first_flow, int flows, int attempts, string event_name);
+    int seen = ecc_ends_seen;
+    for (int attempt = 0; attempt < attempts && ecc_ends_seen == seen; attempt++) begin
+      fill_buffer(first_flow, flows, MAX_PKT_LEN / 4 + 1);
+      ecc_ends_allowed = 1;
+      fault_event = event_name;
+      inject_double();
+      rx_hold = 1'b0;
+      while (ecc_ends_seen == seen && !(crossbar_idle() && expect_outstanding == 0 && !link_open))
+      @(posedge clk);
+      ecc_ends_allowed = 0;
+      fault_event = "";
+    end
+    if (ecc_ends_seen == seen)
+      tb_error($sformatf("no packet ended by a double-bit fault in %0d tries", attempts));
+  endtask
+
+  task automatic test_ecc_double(bit hold);
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+    int flow;
+    longint value;
+    logic [31:0] reg_value;
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
+    if (hold) reg_write(RegCtrl, 1);
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    ecc_double_hit(1, flows, 6, hold ? "" : "ecc_double");
+    if (ecc_ends_seen == 0) return;
+    flow = ecc_end_flow;
+    if (hold) held_flow = flow;
+
+    // full rate behind the stomp, then later packets of the damaged flow
+    for (int i = 0; i < 40; i++) send(1 + i % flows, random_range(1, max_length(3)));
+    for (int i = 0; i < 3; i++) send(flow, random_range(1, max_length(8)));
+    if (!hold) begin
+      wait_recovered();
+      wait_drain();
+    end else begin
+      // every other flow drains while the damaged one waits for software
+      while (!crossbar_idle() || expect_outstanding != expect_queue[flow].size() || link_open)
+      @(posedge clk);
+      wait_cycles(200);
+      if (expect_queue[flow].size() == 0) tb_error("no packet of the quarantined flow was held");
+      reg_read(RegQuarantineFlow, reg_value);
+      if (reg_value[FLOW_W-1:0] != flow_t'(flow))
+        tb_error($sformatf("QUARANTINE_FLOW reads %08h, flow %0d is held", reg_value, flow));
+      held_flow = NoPacket;
+      reg_write(RegQuarantineRelease, word(flow));
+      wait_drain();
+    end
+    read_counter(CntEccUncorrectable, value);
+    if (value != 1)
+      tb_error($sformatf(
+               "COUNTER[%0d] is %0d after one double-bit fault", CntEccUncorrectable, value));
+    check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
+    find_log_entry(ERR_ECC_UNCORRECTABLE, -1);
+    wait_link_settled();
+    check_counters();
+  endtask
+
+  task automatic test_poison();
+    tb_packet packet;
+    poison_exact = 1'b1;
+    reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
+
+    // whole packets stored behind a held link, the flits after the poisoned one are freed
+    for (int round = 0; round < 4; round++) begin
+      freeze_link(0);
+      for (int i = 0; i < 3; i++) begin
+        int length = random_range(2, max_length(12));
+        packet = new_packet(1 + i, length);
+        packet.bad_parity_flit = (round == 0) ? i % length : random_range(0, length - 1);
+        queue_packet(packet);
+        send(1 + i, random_range(1, max_length(6)));
+      end
+      send(2, 1);
+      thaw_link();
+      wait_drain();
+    end
+    check_counters();
+
+    // cut through, the flits behind the poisoned one are still arriving
+    for (int round = 0; round < 3; round++) begin
+      int length = max_length(24);
+      packet = new_packet(1, length);
+      packet.bad_parity_flit = random_range(0, length / 4);
+      xbar_pause_serial = packet.serial;
+      xbar_pause_index = packet.bad_parity_flit + 1;
+      queue_packet(packet);
+      send(1, random_range(1, max_length(4)));
+      send(2, random_range(1, max_length(4)));
+      while (!(xbar_paused() && !xbar_valid)) @(posedge clk);
+      wait_cycles(20);
+      xbar_pause_serial = -1;
+      wait_drain();
+    end
+    check_irq_bit(IRQ_INGRESS, "INGRESS");
+    find_log_entry(ERR_PARITY, 1);
+    check_counters();
+  endtask
+
+  // a flow stores cap - 1 flits behind a held link with its xoff low, one more raises it
+  task automatic probe_flow_count(int flow, int cap);
+    freeze_link(0);
+    send(flow, cap - 1);
+    wait_crossbar_idle();
+    wait_cycles(8);
+    if (xbar_xoff[flow])
+      tb_error($sformatf("xoff[%0d] high with %0d flits, cap %0d", flow, cap - 1, cap));
+    send(flow, 1);
+    wait_crossbar_idle();
+    wait_cycles(8);
+    if (!xbar_xoff[flow])
+      tb_error($sformatf("xoff[%0d] low with %0d flits, cap %0d", flow, cap, cap));
+    rx_hold = 1'b0;
+    wait_drain();
+  endtask
+
+  task automatic stall_source(int flow, int length, int cut, int resume_delay);
+    tb_packet packet = new_packet(flow, length);
+    int seen = stall_cuts_seen;
+    longint start;
+    xbar_pause_serial  = packet.serial;
+    xbar_pause_index   = cut;
+    stall_cuts_allowed = 1;
+    queue_packet(packet);
+    send(flow, random_range(1, max_length(4)));
+    start = cycle;
+    while (stall_cuts_seen == seen && cycle < start + 20 * StallLimitTest + 2000) @(posedge clk);
+    if (stall_cuts_seen == seen) tb_error("no watchdog stomp after the source stopped");
+    else
+      $display(
+          "MEASURE stall_timeout %0d cycles after the last flit, limit %0d",
+          stall_cut_delay,
+          StallLimitTest
+      );
+    if (stall_cuts_seen != seen && (stall_cut_delay < StallEarliest ||
+                                    stall_cut_delay > StallLatest))
+      tb_error($sformatf(
+               "watchdog stomp %0d cycles after the last flit, limit %0d",
+               stall_cut_delay,
+               StallLimitTest
+               ));
+    stall_cuts_allowed = 0;
+    wait_cycles(resume_delay);
+    xbar_pause_serial = -1;
+  endtask
+
+  task automatic test_stall_timeout();
+    int cap = max_length(8);
+    longint sent;
+    reg_write(RegStallLimit, StallLimitTest);
+    reg_write(RegIrqEnable, word(1 << IRQ_STALL));
+    reg_write(RegFlowCap, cap);
+    // the cut packet's count is checked by the probe below
+    xoff_check = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      int length = max_length(24);
+      send(2, random_range(1, max_length(6)));
+      stall_source(1, length, random_range(1, length - 1), random_range(0, 30));
+      send(3, random_range(1, max_length(6)));
+      wait_drain();
+      probe_flow_count(1, cap);
+    end
+    check_irq_bit(IRQ_STALL, "STALL");
+    find_log_entry(ERR_STALL, 1);
+
+    // a link without credits holds the packet and never fires the watchdog
+    reg_write(RegFlowCap, BUF_FLITS);
+    rx_hold = 1'b1;
+    send(0, 2);
+    send(0, MAX_PKT_LEN);
+    wait_crossbar_idle();
+    wait_cycles(20);
+    sent = link_flits;
+    wait_cycles(20 * StallLimitTest);
+    if (link_flits != sent) tb_error("flits left the port without credits");
+    rx_hold = 1'b0;
+    wait_drain();
+    check_counters();
+  endtask
+
+  // every copy of one flit is damaged until the repeat limit ends the link
+  task automatic test_nak_limit();
+    int limit = 2;
+    int timeout = 100;
+    longint target;
+    longint last_flit;
+    logic [31:0] value;
+    reg_write(RegNakLimit, word(limit));
+    reg_write(RegReplayTimeout, word(timeout));
+    reg_write(RegIrqEnable, word(1 << IRQ_FATAL));
+    for (int i = 0; i < 4; i++) send(1 + i % 3, random_range(1, max_length(4)));
+    wait_drain();
+    target = tx_new + 6;
+    for (int copy = 1; copy <= limit + 4; copy++) corrupt(target, copy, "");
+    count_known[CntReplay] = 1'b0;
+    count_known[CntReplayTimeout] = 1'b0;
+    for (int i = 0; i < 24; i++) send(1 + i % 3, random_range(1, max_length(4)));
+    wait_corrupt_hits(1);
+
+    // silent once the copies run out, however long the traffic waits
+    last_flit = cycle;
+    while (cycle < last_flit + longint'(4 * timeout)) begin
+      @(posedge clk);
+      if (link_valid) last_flit = cycle;
+    end
+    if (target >= tx_copy_base && target < tx_copy_base + longint'(tx_copy.size())) begin
+      int copies = tx_copies_seen[target-tx_copy_base];
+      $display("MEASURE nak_limit copies %0d limit %0d", copies, limit);
+      if (copies != limit + 1)
+        tb_error($sformatf("flit sent %0d times before the link ended, NAK_LIMIT %0d", copies, limit
+                 ));
+    end
+    if (expect_outstanding == 0) tb_error("every packet was delivered through a broken link");
+    reg_read(RegStatus, value);
+    if (!value[1]) tb_error($sformatf("STATUS %08h without FATAL_LINK", value));
+    check_irq_bit(IRQ_FATAL, "FATAL");
+    find_log_entry(ERR_NAK_LIMIT, -1);
+    check_counters();
+
+    // a reset brings the link back, what the crossbar still holds is dropped
+    xbar_pending.delete();
+    for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
+    reset_port(2);
+    wait_port_ready();
+    reg_check(RegStatus, 0, "STATUS");
+    for (int i = 0; i < 12; i++) send(1 + i % 3, random_range(1, max_length(6)));
+    wait_drain();
+    wait_link_settled();
+    check_counters();
+  endtask
+
+  task automatic test_scrub();
+    int interval = 2;
+    int faults = (BUF_FLITS / 2 < 16) ? BUF_FLITS / 2 : 16;
+    longint at_fill;
+    longint at_hold;
+    longint at_end;
+    reg_write(RegScrubInterval, word(interval));
+    reg_write(RegIrqEnable, word(1 << IRQ_ECC_CORRECTED));
+    fill_buffer(1, (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8, 1);
+    read_counter(CntEccCorrected, at_fill);
+    for (int i = 0; i < faults; i++) inject_single();
+
+    // two passes over every address while the link holds the packets
+    wait_cycles(2 * BUF_FLITS * interval + 200);
+    read_counter(CntEccCorrected, at_hold);
+    $display("MEASURE scrub corrected %0d of %0d faults before the link was released",
+             at_hold - at_fill, faults);
+    if (at_hold == at_fill) tb_error("the scrub corrected nothing while the packets were held");
+    if (at_hold - at_fill > 3 * longint'(faults))
+      tb_error($sformatf("%0d corrections for %0d faults", at_hold - at_fill, faults));
+    check_irq_bit(IRQ_ECC_CORRECTED, "ECC_CORRECTED");
+    rx_hold = 1'b0;
+    wait_drain();
+    wait_link_settled();
+    read_counter(CntEccCorrected, at_end);
+    $display("MEASURE scrub corrected %0d more while the held packets left", at_end - at_hold);
+    count_known[CntEccCorrected] = 1'b0;
+    check_counters();
+  endtask
+
+  // each event under a load that keeps the link at full rate
+  task automatic test_recovery();
+    int cut_length = max_length(16);
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegStallLimit, StallLimitTest);
+    replay_counts_exact = 1'b1;
+    start_load();
+
+    rx_corrupt_hits = 0;
+    corrupt(tx_new + 8, 1, "nak");
+    wait_corrupt_hits(1);
+    wait_recovered();
+    wait_cycles(50);
+    ack_outage(1'b0, 60);
+    ack_outage(1'b1, 60);
+
+    // the buffer is filled behind a held link so that the fault lands in a stored flit
+    feeding = 1'b0;
+    wait_crossbar_idle();
+    ecc_double_hit(1, (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8, 6, "ecc_double");
+    feeding = 1'b1;
+    fork
+      feeder(8);
+    join_none
+    wait_recovered();
+    wait_cycles(50);
+
+    // the source of a cut-through packet stops, the load resumes behind it
+    fault_event = "stall_timeout";
+    stall_source(1, cut_length, cut_length / 4, 0);
+    fault_event = "";
+    wait_recovered();
+    stop_load();
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -2663,6 +3218,19 @@ module ro_tm_tb;
     replay_counts_exact = 1'b0;
     grfb_count = 0;
     for (int f = 0; f < NUM_FLOWS; f++) grfb_slot[f] = NoPacket;
+    model_on = !(test_name inside {"poison", "stall_timeout", "ecc_double", "ecc_double_hold",
+                                   "recovery"});
+    xbar_pause_serial = -1;
+    xbar_pause_index = 0;
+    poison_exact = 1'b0;
+    ecc_ends_allowed = 0;
+    ecc_ends_seen = 0;
+    ecc_end_next = 1'b0;
+    stall_cuts_allowed = 0;
+    stall_cuts_seen = 0;
+    fault_event = "";
+    held_flow = NoPacket;
+    flips_done = 0;
     xoff_check = 1'b1;
     flow_cap_changed = -100_000;
     receiver_defaults();
@@ -2815,6 +3383,38 @@ module ro_tm_tb;
       "fairness_err": begin
         cycle_limit = 100_000;
         test_fairness_err();
+      end
+      "ecc_single": begin
+        cycle_limit = 300_000;
+        test_ecc_single();
+      end
+      "ecc_double": begin
+        cycle_limit = 60_000;
+        test_ecc_double(1'b0);
+      end
+      "ecc_double_hold": begin
+        cycle_limit = 60_000;
+        test_ecc_double(1'b1);
+      end
+      "poison": begin
+        cycle_limit = 40_000;
+        test_poison();
+      end
+      "stall_timeout": begin
+        cycle_limit = 40_000;
+        test_stall_timeout();
+      end
+      "nak_limit": begin
+        cycle_limit = 20_000;
+        test_nak_limit();
+      end
+      "scrub": begin
+        cycle_limit = 40_000;
+        test_scrub();
+      end
+      "recovery": begin
+        cycle_limit = 100_000;
+        test_recovery();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
