@@ -6,3 +6,4 @@ dv/checkers/ro_csr_checker.sv
 dv/checkers/ro_flowtab_checker.sv
 dv/checkers/ro_alist_checker.sv
 dv/checkers/ro_ebrr_checker.sv
+dv/checkers/ro_tm_checker.sv
