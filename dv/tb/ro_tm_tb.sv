@@ -676,6 +676,10 @@ module ro_tm_tb;
       ecc_end_flow  = flow;
       ecc_end_cycle = cycle;
       expected_count[CntEccUncorrectable]++;
+      if (fault_event != "") begin
+        mark_event(fault_event);
+        fault_event = "";
+      end
       if (link_flit.tail) close_early();
       else ecc_end_next = 1'b1;
       return 1'b1;
@@ -2758,6 +2762,7 @@ module ro_tm_tb;
 
   function automatic void inject_single();
     int entry = pick_entry();
+    if (verbose) $display("%0d single-bit fault in entry %0d", cycle, entry);
     flip_ram_bit(entry, code_bit(random_range(0, NUM_WORDS - 1), random_range(0, CodeBits - 1)));
     flips_done++;
   endfunction
@@ -2767,6 +2772,7 @@ module ro_tm_tb;
     int word_index = random_range(0, NUM_WORDS - 1);
     int first = random_range(0, CodeBits - 1);
     int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+    if (verbose) $display("%0d double-bit fault in entry %0d", cycle, entry);
     flip_ram_bit(entry, code_bit(word_index, first));
     flip_ram_bit(entry, code_bit(word_index, second));
     flips_done++;
@@ -2897,7 +2903,11 @@ module ro_tm_tb;
     logic [31:0] reg_value;
     reg_write(RegScrubInterval, 0);
     reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
-    if (hold) reg_write(RegCtrl, 1);
+    // a held flow keeps taking arrivals, so the cap leaves room for the others
+    if (hold) begin
+      reg_write(RegFlowCap, BUF_FLITS - MAX_PKT_LEN);
+      reg_write(RegCtrl, 1);
+    end
     rx_credit_delay = 1;
     rx_ack_interval = 1;
     ecc_double_hit(1, flows, 6, hold ? "" : "ecc_double");
@@ -3070,8 +3080,9 @@ module ro_tm_tb;
     wait_drain();
     target = tx_new + 6;
     for (int copy = 1; copy <= limit + 4; copy++) corrupt(target, copy, "");
-    count_known[CntReplay] = 1'b0;
-    count_known[CntReplayTimeout] = 1'b0;
+    // one NAK replay and limit - 1 timer replays start, the refused expiry still counts
+    expected_count[CntReplay] += longint'(limit);
+    expected_count[CntReplayTimeout] += longint'(limit);
     for (int i = 0; i < 24; i++) send(1 + i % 3, random_range(1, max_length(4)));
     wait_corrupt_hits(1);
 
