@@ -26,6 +26,12 @@ module ro_fbuf
     output logic        fbuf_pkt_end_valid_s3,
     output pkt_end_t    fbuf_pkt_end_s3,
     output count_t      fbuf_guard_read_count,
+    output logic        fbuf_ing_abort_valid,
+    output flow_t       fbuf_ing_abort_flow,
+    output logic        fbuf_drain_end_valid,
+    output pkt_in_t     fbuf_drain_end,
+    output logic        fbuf_guard_starved,
+    input  logic        guard_fbuf_stall_stomp,
     output logic        fbuf_egr_flit_valid_s5,
     output buf_flit_t   fbuf_egr_flit_s5,
     output logic        fbuf_guard_err_valid,
@@ -42,8 +48,9 @@ module ro_fbuf
     addr_t addr;
     flow_t flow;
     logic head;
-    logic tail;
+    logic last;
     logic stomp;
+    logic added;
   } read_info_t;
 
   // write side
@@ -55,16 +62,36 @@ module ro_fbuf
   logic grant_valid_s2;
   grant_t grant_s2;
   logic read_issue_s3;
+  logic ram_read_s3;
   addr_t read_addr_s3;
   flow_t read_flow_s3;
   logic read_head_s3;
-  logic read_tail_s3;
+  logic read_last_s3;
+  logic read_added_s3;
   logic mark_poison_s3;
   logic mark_stomp_s3;
   addr_t follow_addr;
   logic follow_valid;
   addr_t follow_next;
-  logic follow_is_tail;
+  logic follow_is_last;
+  logic read_pkt_end_valid_s3;
+  pkt_end_t read_pkt_end_s3;
+  count_t read_count;
+  logic stomp_next_s4;
+  logic ecc_error_s4;
+  logic last_s4;
+
+  // drain of the rest of an ended packet
+  logic rest_valid;
+  addr_t rest_addr;
+  flow_t rest_flow;
+  logic drain_full;
+  addr_t drain_addr;
+  logic drain_link_valid;
+  addr_t drain_link_next;
+  logic drain_free_valid;
+  addr_t drain_free_addr;
+  count_t drain_unreported;
 
   // RAM banks
   logic [NUM_BANKS-1:0] bank_read_s3;
@@ -89,15 +116,17 @@ module ro_fbuf
 
   // allocation and free
   ro_fbuf_alloc u_alloc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write_valid(ing_fbuf_write_valid_s1),
-      .free_valid (read_issue_s3),
-      .free_addr  (read_addr_s3),
-      .write_addr (write_addr_s1),
-      .write_bank (write_bank_s1),
-      .write_stall(fbuf_ing_write_stall_s1),
-      .free_count (fbuf_free_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_valid     (ing_fbuf_write_valid_s1),
+      .free_valid      (ram_read_s3),
+      .free_addr       (read_addr_s3),
+      .drain_free_valid(drain_free_valid),
+      .drain_free_addr (drain_free_addr),
+      .write_addr      (write_addr_s1),
+      .write_bank      (write_bank_s1),
+      .write_stall     (fbuf_ing_write_stall_s1),
+      .free_count      (fbuf_free_count)
   );
 
   assign fbuf_ing_write_addr_s1 = write_addr_s1;
@@ -115,7 +144,10 @@ module ro_fbuf
       .follow_addr   (follow_addr),
       .follow_valid  (follow_valid),
       .follow_next   (follow_next),
-      .follow_is_tail(follow_is_tail),
+      .follow_is_last(follow_is_last),
+      .drain_addr    (drain_addr),
+      .drain_valid   (drain_link_valid),
+      .drain_next    (drain_link_next),
       .mark_addr     (read_addr_s3),
       .mark_poison   (mark_poison_s3),
       .mark_stomp    (mark_stomp_s3)
@@ -140,24 +172,68 @@ module ro_fbuf
       .clk           (clk),
       .rst_n         (rst_n),
       .read_ok       (egr_fbuf_read_ok),
+      .hold          (drain_full),
+      .stall_stomp   (guard_fbuf_stall_stomp),
+      .ecc_error_s4  (ecc_error_s4),
+      .write_valid   (ing_fbuf_write_valid_s1),
+      .write_addr    (write_addr_s1),
+      .write_head    (ing_fbuf_write_s1.head),
+      .write_tail    (ing_fbuf_write_s1.tail),
       .grant_valid   (grant_valid_s2),
       .grant         (grant_s2),
       .need          (fbuf_sched_need_s2),
       .issue         (read_issue_s3),
+      .read          (ram_read_s3),
       .issue_addr    (read_addr_s3),
       .issue_flow    (read_flow_s3),
       .issue_head    (read_head_s3),
-      .issue_tail    (read_tail_s3),
+      .issue_last    (read_last_s3),
+      .issue_added   (read_added_s3),
       .follow_addr   (follow_addr),
       .follow_valid  (follow_valid),
       .follow_next   (follow_next),
-      .follow_is_tail(follow_is_tail),
-      .pkt_end_valid (fbuf_pkt_end_valid_s3),
-      .pkt_end       (fbuf_pkt_end_s3),
-      .read_count    (fbuf_guard_read_count)
+      .follow_is_last(follow_is_last),
+      .stomp_next    (stomp_next_s4),
+      .pkt_end_valid (read_pkt_end_valid_s3),
+      .pkt_end       (read_pkt_end_s3),
+      .read_count    (read_count),
+      .rest_valid    (rest_valid),
+      .rest_addr     (rest_addr),
+      .rest_flow     (rest_flow),
+      .abort_valid   (fbuf_ing_abort_valid),
+      .abort_flow    (fbuf_ing_abort_flow),
+      .starved       (fbuf_guard_starved)
   );
 
   assign fbuf_egr_read_issue_s3 = read_issue_s3;
+
+  // the last flit read carries its marks into the packet end
+  always_comb begin
+    fbuf_pkt_end_valid_s3 = read_pkt_end_valid_s3;
+    fbuf_pkt_end_s3 = read_pkt_end_s3;
+    fbuf_pkt_end_s3.stomp = read_pkt_end_s3.stomp ||
+        (ram_read_s3 && (mark_poison_s3 || mark_stomp_s3));
+  end
+
+  // drain engine
+  ro_fbuf_drain u_drain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request_valid(rest_valid),
+      .request_addr (rest_addr),
+      .request_flow (rest_flow),
+      .full         (drain_full),
+      .link_addr    (drain_addr),
+      .link_valid   (drain_link_valid),
+      .link_next    (drain_link_next),
+      .free_valid   (drain_free_valid),
+      .free_addr    (drain_free_addr),
+      .end_valid    (fbuf_drain_end_valid),
+      .end_event    (fbuf_drain_end),
+      .unreported   (drain_unreported)
+  );
+
+  assign fbuf_guard_read_count = read_count + drain_unreported;
 
   // check bytes sit above the data, byte k covers word k
   for (genvar word = 0; word < NUM_WORDS; word++) begin : g_encode
@@ -172,7 +248,7 @@ module ro_fbuf
   // data banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign bank_write_s1[bank] = ing_fbuf_write_valid_s1 && (int'(write_bank_s1) == bank);
-    assign bank_read_s3[bank]  = read_issue_s3 && (int'(read_addr_s3[ADDR_W-1-:BANK_W]) == bank);
+    assign bank_read_s3[bank]  = ram_read_s3 && (int'(read_addr_s3[ADDR_W-1-:BANK_W]) == bank);
 
     ro_ram_sp #(
         .DEPTH(BANK_DEPTH),
@@ -192,8 +268,9 @@ module ro_fbuf
           addr: read_addr_s3,
           flow : read_flow_s3,
           head: read_head_s3,
-          tail: read_tail_s3,
-          stomp: mark_poison_s3 || mark_stomp_s3
+          last: read_last_s3,
+          stomp: mark_poison_s3 || mark_stomp_s3 || read_added_s3,
+          added: read_added_s3
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,15 +300,20 @@ module ro_fbuf
     );
   end
 
-  assign ecc_corrected_s4 = read_valid_s4 && (|word_corrected_s4);
-  assign ecc_uncorrectable_s4 = read_valid_s4 && (|word_uncorrectable_s4);
+  assign ecc_corrected_s4 = read_valid_s4 && !read_info_s4.added && (|word_corrected_s4);
+  assign ecc_uncorrectable_s4 = read_valid_s4 && !read_info_s4.added && (|word_uncorrectable_s4);
+
+  // A double-bit error makes its flit the last unless the next flit was read right behind it,
+  // which then takes the tail and stomp instead.
+  assign last_s4 = read_info_s4.last || stomp_next_s4;
+  assign ecc_error_s4 = ecc_uncorrectable_s4 && !last_s4;
 
   assign flit_s4 = '{
-          data: corrected_data_s4,
+          data: read_info_s4.added ? '0 : corrected_data_s4,
           flow : read_info_s4.flow,
           head: read_info_s4.head,
-          tail: read_info_s4.tail,
-          stomp: read_info_s4.stomp || (|word_uncorrectable_s4)
+          tail: last_s4 || (ecc_uncorrectable_s4 && !read_issue_s3),
+          stomp: read_info_s4.stomp || stomp_next_s4 || ecc_uncorrectable_s4
       };
 
   // an uncorrectable word outranks a corrected one in the single report

@@ -6,6 +6,8 @@ module ro_fbuf_alloc
     input  logic                write_valid,
     input  logic                free_valid,
     input  addr_t               free_addr,
+    input  logic                drain_free_valid,
+    input  addr_t               drain_free_addr,
     output addr_t               write_addr,
     output logic   [BANK_W-1:0] write_bank,
     output logic                write_stall,
@@ -47,6 +49,8 @@ module ro_fbuf_alloc
   logic [BANK_W-1:0] candidate_bank;
   logic [BANK_W-1:0] free_bank;
   index_t free_index;
+  logic [BANK_W-1:0] drain_bank;
+  index_t drain_index;
 
   // bank choice, around the bank read in this cycle
   always_comb begin
@@ -72,6 +76,8 @@ module ro_fbuf_alloc
 
   assign free_bank   = free_addr[ADDR_W-1-:BANK_W];
   assign free_index  = free_addr[BANK_ADDR_W-1:0];
+  assign drain_bank  = drain_free_addr[ADDR_W-1-:BANK_W];
+  assign drain_index = drain_free_addr[BANK_ADDR_W-1:0];
 
   // next first-free per bank
   always_comb begin
@@ -100,12 +106,22 @@ module ro_fbuf_alloc
           first_valid_d[bank] = 1'b1;
         end
       end
+
+      // the drain frees without a RAM access, so it may hit the bank being read
+      if (drain_free_valid && int'(drain_bank) == bank) begin
+        free_map_d[bank][drain_index] = 1'b1;
+        if (!first_valid_d[bank] || drain_index < first_d[bank]) begin
+          first_d[bank] = drain_index;
+          first_valid_d[bank] = 1'b1;
+        end
+      end
     end
   end
 
-  assign map_en = write_valid || free_valid;
+  assign map_en = write_valid || free_valid || drain_free_valid;
   assign rotate_d = write_bank + 1'b1;
-  assign free_count_d = free_count_q - count_t'(write_valid) + count_t'(free_valid);
+  assign free_count_d = free_count_q - count_t'(write_valid) + count_t'(free_valid) +
+      count_t'(drain_free_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

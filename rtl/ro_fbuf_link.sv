@@ -12,15 +12,19 @@ module ro_fbuf_link
     input  addr_t follow_addr,
     output logic  follow_valid,
     output addr_t follow_next,
-    output logic  follow_is_tail,
+    output logic  follow_is_last,
+    input  addr_t drain_addr,
+    output logic  drain_valid,
+    output addr_t drain_next,
     input  addr_t mark_addr,
     output logic  mark_poison,
     output logic  mark_stomp
 );
 
+  // a poisoned flit ends its packet for the read engine, so it is marked last like a tail
   typedef struct packed {
     addr_t next;
-    logic  next_is_tail;
+    logic  next_is_last;
   } link_entry_t;
 
   typedef struct packed {
@@ -35,27 +39,27 @@ module ro_fbuf_link
   logic [BUF_FLITS-1:0] next_valid_d;
   logic link_write;
   link_entry_t link_write_entry;
-  link_entry_t link_read_entry;
+  link_entry_t [1:0] link_read_entry;
   mark_entry_t mark_write_entry;
   mark_entry_t mark_read_entry;
   logic snoop;
 
   // the previous flit of the open packet points to every non-head flit written
   assign link_write = write_valid && !write_head && open_q;
-  assign link_write_entry = '{next: write_addr, next_is_tail: write_tail};
+  assign link_write_entry = '{next: write_addr, next_is_last: write_tail || write_poison};
   assign mark_write_entry = '{poison: write_poison, stomp: write_stomp};
 
   ro_fbuf_array #(
       .DEPTH (BUF_FLITS),
       .WIDTH ($bits(link_entry_t)),
       .WRITES(1),
-      .READS (1)
+      .READS (2)
   ) u_next (
       .clk       (clk),
       .write_en  (link_write),
       .write_addr(open_last_q),
       .write_data(link_write_entry),
-      .read_addr (follow_addr),
+      .read_addr ({drain_addr, follow_addr}),
       .read_data (link_read_entry)
   );
 
@@ -102,8 +106,14 @@ module ro_fbuf_link
   // follow with the write of this cycle forwarded
   assign snoop = link_write && (open_last_q == follow_addr);
   assign follow_valid = next_valid_q[follow_addr] || snoop;
-  assign follow_next = next_valid_q[follow_addr] ? link_read_entry.next : write_addr;
-  assign follow_is_tail = next_valid_q[follow_addr] ? link_read_entry.next_is_tail : write_tail;
+  assign follow_next = next_valid_q[follow_addr] ? link_read_entry[0].next : write_addr;
+  assign follow_is_last = next_valid_q[follow_addr] ? link_read_entry[0].next_is_last :
+      write_tail || write_poison;
+
+  // Nothing of a drained packet is written once the drain has started, so this port needs no
+  // forwarding of the current write.
+  assign drain_valid = next_valid_q[drain_addr];
+  assign drain_next = link_read_entry[1].next;
 
   assign mark_poison = mark_read_entry.poison;
   assign mark_stomp = mark_read_entry.stomp;

@@ -4,7 +4,7 @@ module ro_guard
     input  logic                                     clk,
     input  logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // stall limit and quarantine hold are read once the watchdog is in
+    // only the stall limit applies here
     input  csr_cfg_t                                 cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  count_t                                   fbuf_free_count,
@@ -12,11 +12,15 @@ module ro_guard
     input  count_t                                   ing_guard_open_count,
     input  logic                                     ing_guard_pkt_in_valid_s1,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the lengths take part in the accounting
+    // the accounting takes lengths only, and a stall report the flow of its packet
     input  pkt_in_t                                  ing_guard_pkt_in_s1,
     input  pkt_end_t                                 fbuf_pkt_end_s3,
+    input  pkt_in_t                                  fbuf_drain_end,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     fbuf_pkt_end_valid_s3,
+    input  logic                                     fbuf_drain_end_valid,
+    input  logic                                     fbuf_guard_starved,
+    output logic                                     guard_fbuf_stall_stomp,
     input  logic                                     ing_guard_err_valid,
     input  err_report_t                              ing_guard_err,
     input  logic                                     fbuf_guard_err_valid,
@@ -37,7 +41,7 @@ module ro_guard
 
   localparam int LOG_PTR_W = $clog2(ERRLOG_DEPTH);
   localparam int LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
-  localparam int NUM_SOURCES = 5;
+  localparam int NUM_SOURCES = 6;
   localparam int SUM_W = COUNT_W + 2;
 
   typedef logic [LOG_PTR_W-1:0] log_ptr_t;
@@ -51,6 +55,15 @@ module ro_guard
   count_t queued_total_q;
   count_t queued_total_d;
   logic queued_total_en;
+  count_t pkt_end_stored;
+
+  logic [LIMIT_W-1:0] stall_count_q;
+  logic [LIMIT_W-1:0] stall_count_d;
+  logic stall_fire;
+  logic stall_stomp_q;
+  logic stall_end;
+  err_report_t stall_report;
+  tm_events_t events_d;
 
   sum_t accounting_sum;
   logic accounting_mismatch;
@@ -81,11 +94,14 @@ module ro_guard
   logic overflow_set;
   logic overflow_en;
 
-  // flits in complete packets
-  assign queued_total_en = ing_guard_pkt_in_valid_s1 || fbuf_pkt_end_valid_s3;
+  // flits in complete packets, an added stomp flit was never stored
+  assign pkt_end_stored = count_t'(fbuf_pkt_end_s3.len) - count_t'(fbuf_pkt_end_s3.added);
+  assign queued_total_en = ing_guard_pkt_in_valid_s1 || fbuf_pkt_end_valid_s3 ||
+      fbuf_drain_end_valid;
   assign queued_total_d = queued_total_q
       + (ing_guard_pkt_in_valid_s1 ? count_t'(ing_guard_pkt_in_s1.len) : '0)
-      - (fbuf_pkt_end_valid_s3 ? count_t'(fbuf_pkt_end_s3.len) : '0);
+      - (fbuf_pkt_end_valid_s3 ? pkt_end_stored : '0)
+      - (fbuf_drain_end_valid ? count_t'(fbuf_drain_end.len) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,12 +134,47 @@ module ro_guard
     accounting_report.info = 16'(accounting_sum);
   end
 
+  // stall watchdog
+  // Only cycles in which the egress would take a flit count, so a blocked link never fires it.
+  // The stomp pulse restarts the count, and the buffer stops reporting starvation until the packet
+  // has ended.
+  assign stall_count_d = fbuf_guard_starved ? stall_count_q + 1'b1 : '0;
+  assign stall_fire = fbuf_guard_starved && cfg.stall_limit != '0 &&
+      stall_count_d >= cfg.stall_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count_q <= '0;
+      stall_stomp_q <= 1'b0;
+    end else begin
+      stall_count_q <= stall_fire ? '0 : stall_count_d;
+      stall_stomp_q <= stall_fire;
+    end
+  end
+
+  assign guard_fbuf_stall_stomp = stall_stomp_q;
+
+  // the timeout is counted and logged when the buffer ends the packet with its added flit
+  assign stall_end = fbuf_pkt_end_valid_s3 && fbuf_pkt_end_s3.added;
+
+  always_comb begin
+    stall_report = '0;
+    stall_report.err_type = ERR_STALL;
+    stall_report.flow = fbuf_pkt_end_s3.flow;
+    stall_report.info = 16'(fbuf_pkt_end_s3.len);
+  end
+
   // reports in priority order
   assign source_valid = {
-    fatal_set, egr_guard_err_valid, sched_guard_err_valid, fbuf_guard_err_valid, ing_guard_err_valid
+    fatal_set,
+    egr_guard_err_valid,
+    sched_guard_err_valid,
+    stall_end,
+    fbuf_guard_err_valid,
+    ing_guard_err_valid
   };
   assign source_report = {
-    accounting_report, egr_guard_err, sched_guard_err, fbuf_guard_err, ing_guard_err
+    accounting_report, egr_guard_err, sched_guard_err, stall_report, fbuf_guard_err, ing_guard_err
   };
 
   assign log_pop = csr_guard_log_pop && (log_count_q != '0);
@@ -199,6 +250,17 @@ module ro_guard
   assign guard_csr_log_count = log_count_q;
   assign guard_csr_log_overflow = overflow_q;
 
-  assign guard_events = '0;
+  always_comb begin
+    events_d = '0;
+    events_d.stall_timeout = stall_end;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_events <= '0;
+    end else begin
+      guard_events <= events_d;
+    end
+  end
 
 endmodule

@@ -25,10 +25,14 @@ module ro_ingress
     output arrival_t ing_sched_arrival_s2,
 
     input logic     fbuf_pkt_end_valid_s3,
-    // a stomped packet still leaves the buffer, so its stomp mark does not matter here
+    // only the flits that left the buffer change the flow count
     /* verilator lint_off UNUSEDSIGNAL */
     input pkt_end_t fbuf_pkt_end_s3,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic     fbuf_ing_abort_valid,
+    input flow_t    fbuf_ing_abort_flow,
+    input logic     fbuf_drain_end_valid,
+    input pkt_in_t  fbuf_drain_end,
 
     output logic    ing_guard_pkt_in_valid_s1,
     output pkt_in_t ing_guard_pkt_in_s1,
@@ -72,6 +76,9 @@ module ro_ingress
   logic packet_open;
   logic packet_drop;
   logic packet_after;
+  intake_state_e intake_state_now;
+  logic head_pending_s1;
+  logic abort_intake;
 
   // transfer decode
   logic xbar_transfer;
@@ -118,7 +125,12 @@ module ro_ingress
   logic skid_stomp_d;
   xbar_flit_t skid_flit_s1;
   logic skid_cut_s1;
-  logic skid_busy_s1;
+  logic slot_valid_now;
+  logic slot_stomp_now;
+  logic skid_valid_now;
+  logic skid_stomp_now;
+  logic slot_request_now;
+  logic skid_busy_now;
   logic slot_free_s1;
   logic slot_load;
   logic skid_load;
@@ -138,9 +150,16 @@ module ro_ingress
   flow_t count_in_flow;
   logic count_end_valid;
   flow_t count_end_flow;
+  count_t count_end_len;
+  logic count_drain_valid;
+  flow_t count_drain_flow;
+  count_t count_drain_len;
   logic count_same_flow;
+  logic drain_same_in;
+  logic drain_same_end;
   count_t count_in_value;
   count_t count_end_value;
+  count_t count_drain_value;
   flow_t sweep_flow_q;
   logic [XOFF_LAG-1:0][NUM_FLOWS-1:0] xoff_history_q;
 
@@ -155,8 +174,14 @@ module ro_ingress
   err_report_t report_slot_q[NUM_REPORTS];
   err_report_t report_out;
 
-  assign packet_open = intake_state_q == INTAKE_OPEN;
-  assign packet_drop = intake_state_q == INTAKE_DROP;
+  // An abort from the buffer closes the packet at intake: its later flits are dropped as if it
+  // had been cut. A head already waiting in stage 1 belongs to the next packet, which stays.
+  assign head_pending_s1 = (flit_valid_s1 && flit_s1.head) || (skid_valid_s1 && skid_flit_s1.head);
+  assign abort_intake = fbuf_ing_abort_valid && intake_state_q == INTAKE_OPEN && !head_pending_s1;
+  assign intake_state_now = abort_intake ? INTAKE_DROP : intake_state_q;
+
+  assign packet_open = intake_state_now == INTAKE_OPEN;
+  assign packet_drop = intake_state_now == INTAKE_DROP;
 
   assign xbar_transfer = xbar_valid && xbar_ready;
   assign xbar_head = xbar_flit.head;
@@ -209,7 +234,7 @@ module ro_ingress
   assign head_drop_nospace = xbar_transfer && xbar_head && !head_xoff && !head_room;
   assign head_admit = xbar_transfer && xbar_head && !head_xoff && head_room;
   assign body_store = xbar_transfer && !xbar_head && packet_open;
-  assign flit_headless = xbar_transfer && !xbar_head && intake_state_q == INTAKE_IDLE;
+  assign flit_headless = xbar_transfer && !xbar_head && intake_state_now == INTAKE_IDLE;
   assign flit_store = head_admit || body_store;
   assign flit_flow = xbar_head ? xbar_flit.flow : intake_flow_q;
 
@@ -221,9 +246,9 @@ module ro_ingress
   assign flit_cut = flit_store && !xbar_tail && flit_at_limit;
 
   always_comb begin
-    intake_state_d = intake_state_q;
+    intake_state_d = intake_state_now;
     intake_len_d   = intake_len_q;
-    if (xbar_head) begin
+    if (xbar_transfer && xbar_head) begin
       intake_len_d = len_t'(1);
       if (xbar_tail) begin
         intake_state_d = INTAKE_IDLE;
@@ -232,7 +257,7 @@ module ro_ingress
       end else begin
         intake_state_d = INTAKE_DROP;
       end
-    end else if (packet_open || packet_drop) begin
+    end else if (xbar_transfer && (packet_open || packet_drop)) begin
       intake_len_d = intake_len_q + len_t'(body_store);
       if (xbar_tail) begin
         intake_state_d = INTAKE_IDLE;
@@ -242,7 +267,7 @@ module ro_ingress
     end
   end
 
-  assign intake_en = xbar_transfer;
+  assign intake_en = xbar_transfer || abort_intake;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +303,7 @@ module ro_ingress
   assign store_count = {1'b0, flit_store} + {1'b0, stomp_store};
   assign pending_count_d = 3'(flit_valid_d) + 3'(flit_stomp_d) + 3'(skid_valid_d) +
       3'(skid_stomp_d);
-  assign packet_after = intake_en ? intake_state_d != INTAKE_IDLE : intake_state_q != INTAKE_IDLE;
+  assign packet_after = intake_state_d != INTAKE_IDLE;
   assign xbar_ready_d = pending_count_d < 3'd2 && (packet_after || buf_room[store_count]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,27 +322,35 @@ module ro_ingress
   assign write_stomp_s1 = ing_fbuf_write_valid_s1 && flit_stomp_s1;
   assign write_flit_s1 = ing_fbuf_write_valid_s1 && !flit_stomp_s1;
 
-  assign slot_free_s1 = !write_request_s1 || write_flit_s1 || (write_stomp_s1 && !flit_valid_s1);
-  assign skid_busy_s1 = skid_valid_s1 || skid_stomp_s1;
+  // An abort drops what stage 1 still holds of the aborted packet: body flits and the stomp flit
+  // of a missing tail. The abort never comes with a write of that packet's tail or stomp flit.
+  assign slot_valid_now = flit_valid_s1 && !(fbuf_ing_abort_valid && !flit_s1.head);
+  assign slot_stomp_now = flit_stomp_s1 && !fbuf_ing_abort_valid;
+  assign skid_valid_now = skid_valid_s1 && !(fbuf_ing_abort_valid && !skid_flit_s1.head);
+  assign skid_stomp_now = skid_stomp_s1 && !fbuf_ing_abort_valid;
+  assign slot_request_now = slot_valid_now || slot_stomp_now;
+  assign skid_busy_now = skid_valid_now || skid_stomp_now;
+
+  assign slot_free_s1 = !slot_request_now || write_flit_s1 || (write_stomp_s1 && !slot_valid_now);
   assign intake_any = flit_store || stomp_store;
-  assign slot_load = slot_free_s1 && (skid_busy_s1 || intake_any);
-  assign skid_load = intake_any && (!slot_free_s1 || skid_busy_s1);
+  assign slot_load = slot_free_s1 && (skid_busy_now || intake_any);
+  assign skid_load = intake_any && (!slot_free_s1 || skid_busy_now);
 
   always_comb begin
     if (!slot_free_s1) begin
-      flit_valid_d = flit_valid_s1;
-      flit_stomp_d = flit_stomp_s1 && !write_stomp_s1;
-    end else if (skid_busy_s1) begin
-      flit_valid_d = skid_valid_s1;
-      flit_stomp_d = skid_stomp_s1;
+      flit_valid_d = slot_valid_now;
+      flit_stomp_d = slot_stomp_now && !write_stomp_s1;
+    end else if (skid_busy_now) begin
+      flit_valid_d = skid_valid_now;
+      flit_stomp_d = skid_stomp_now;
     end else begin
       flit_valid_d = flit_store;
       flit_stomp_d = stomp_store;
     end
   end
 
-  assign skid_valid_d = (skid_load && flit_store) || (skid_valid_s1 && !slot_free_s1);
-  assign skid_stomp_d = (skid_load && stomp_store) || (skid_stomp_s1 && !slot_free_s1);
+  assign skid_valid_d = (skid_load && flit_store) || (skid_valid_now && !slot_free_s1);
+  assign skid_stomp_d = (skid_load && stomp_store) || (skid_stomp_now && !slot_free_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,8 +374,8 @@ module ro_ingress
 
   always_ff @(posedge clk) begin
     if (slot_load) begin
-      flit_s1 <= skid_busy_s1 ? skid_flit_s1 : intake_flit;
-      flit_cut_s1 <= skid_busy_s1 ? skid_cut_s1 : flit_cut;
+      flit_s1 <= skid_busy_now ? skid_flit_s1 : intake_flit;
+      flit_cut_s1 <= skid_busy_now ? skid_cut_s1 : flit_cut;
     end
     if (skid_load) begin
       skid_flit_s1 <= intake_flit;
@@ -388,20 +421,23 @@ module ro_ingress
   end
 
   // open packet length
-  assign open_len_d = write_tail_s1 ? '0 : open_len_q + len_t'(1);
+  assign open_len_d = (write_tail_s1 || fbuf_ing_abort_valid) ? '0 : open_len_q + len_t'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_len_q <= '0;
-    end else if (ing_fbuf_write_valid_s1) begin
+    end else if (ing_fbuf_write_valid_s1 || fbuf_ing_abort_valid) begin
       open_len_q <= open_len_d;
     end
   end
 
+  // an aborted packet is reported with the flits stored so far, a body flit written now included
   assign ing_guard_open_count = count_t'(open_len_q);
-  assign ing_guard_pkt_in_valid_s1 = ing_fbuf_write_valid_s1 && write_tail_s1;
-  assign ing_guard_pkt_in_s1.flow = ing_fbuf_write_s1.flow;
-  assign ing_guard_pkt_in_s1.len = open_len_q + len_t'(1);
+  assign ing_guard_pkt_in_valid_s1 = (ing_fbuf_write_valid_s1 && write_tail_s1) ||
+      fbuf_ing_abort_valid;
+  assign ing_guard_pkt_in_s1.flow = fbuf_ing_abort_valid ? fbuf_ing_abort_flow :
+      ing_fbuf_write_s1.flow;
+  assign ing_guard_pkt_in_s1.len = open_len_q + len_t'(ing_fbuf_write_valid_s1);
 
   // scheduler lookup and arrival
   assign ing_sched_lookup_valid_s1 = write_flit_s1 && flit_s1.head;
@@ -419,20 +455,31 @@ module ro_ingress
     if (ing_sched_lookup_valid_s1) begin
       ing_sched_arrival_s2.flow <= flit_s1.flow;
       ing_sched_arrival_s2.head_addr <= fbuf_ing_write_addr_s1;
-      ing_sched_arrival_s2.single <= flit_s1.tail;
+      ing_sched_arrival_s2.single <= flit_s1.tail || parity_error_s1;
     end
   end
 
   // flit counts per flow
+  // An added stomp flit was never stored, so it is not taken off. Updates of one flow in one cycle
+  // are merged into the write of the earliest port in the order in, end, drain.
   assign count_in_valid = ing_guard_pkt_in_valid_s1;
   assign count_in_flow = ing_guard_pkt_in_s1.flow;
   assign count_end_valid = fbuf_pkt_end_valid_s3;
   assign count_end_flow = fbuf_pkt_end_s3.flow;
+  assign count_end_len = count_t'(fbuf_pkt_end_s3.len) - count_t'(fbuf_pkt_end_s3.added);
+  assign count_drain_valid = fbuf_drain_end_valid;
+  assign count_drain_flow = fbuf_drain_end.flow;
+  assign count_drain_len = count_t'(fbuf_drain_end.len);
   assign count_same_flow = count_in_valid && count_end_valid && count_in_flow == count_end_flow;
+  assign drain_same_in = count_in_valid && count_drain_valid && count_in_flow == count_drain_flow;
+  assign drain_same_end = count_end_valid && count_drain_valid &&
+      count_end_flow == count_drain_flow;
 
   assign count_in_value = flow_count[count_in_flow] + count_t'(ing_guard_pkt_in_s1.len) -
-      (count_same_flow ? count_t'(fbuf_pkt_end_s3.len) : '0);
-  assign count_end_value = flow_count[count_end_flow] - count_t'(fbuf_pkt_end_s3.len);
+      (count_same_flow ? count_end_len : '0) - (drain_same_in ? count_drain_len : '0);
+  assign count_end_value = flow_count[count_end_flow] - count_end_len -
+      (drain_same_end ? count_drain_len : '0);
+  assign count_drain_value = flow_count[count_drain_flow] - count_drain_len;
 
   for (genvar bank = 0; bank < COUNT_BANKS; bank++) begin : g_count_bank
     localparam flow_t BankBase = flow_t'(bank * COUNT_BANK_FLOWS);
@@ -441,10 +488,13 @@ module ro_ingress
     count_t count_q[COUNT_BANK_FLOWS];
     logic in_write;
     logic end_write;
+    logic drain_write;
 
     assign in_write = count_in_valid && (count_in_flow & ~BankMask) == BankBase;
     assign end_write = count_end_valid && !count_same_flow &&
         (count_end_flow & ~BankMask) == BankBase;
+    assign drain_write = count_drain_valid && !drain_same_in && !drain_same_end &&
+        (count_drain_flow & ~BankMask) == BankBase;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -452,6 +502,9 @@ module ro_ingress
           count_q[index] <= '0;
         end
       end else begin
+        if (drain_write) begin
+          count_q[count_drain_flow[COUNT_INDEX_W-1:0]] <= count_drain_value;
+        end
         if (end_write) begin
           count_q[count_end_flow[COUNT_INDEX_W-1:0]] <= count_end_value;
         end
@@ -482,6 +535,9 @@ module ro_ingress
       xbar_xoff <= '0;
     end else begin
       xbar_xoff[sweep_flow_q] <= flow_count[sweep_flow_q] >= cfg.flow_cap;
+      if (count_drain_valid) begin
+        xbar_xoff[count_drain_flow] <= count_drain_value >= cfg.flow_cap;
+      end
       if (count_end_valid) begin
         xbar_xoff[count_end_flow] <= count_end_value >= cfg.flow_cap;
       end
@@ -503,7 +559,7 @@ module ro_ingress
   always_comb begin
     events_d = '0;
     events_d.flit_in = ing_fbuf_write_valid_s1;
-    events_d.pkt_in = ing_guard_pkt_in_valid_s1;
+    events_d.pkt_in = ing_fbuf_write_valid_s1 && write_tail_s1;
     events_d.parity_error = parity_error_s1;
     events_d.discard_xoff = head_drop_xoff;
     events_d.discard_nospace = head_drop_nospace;

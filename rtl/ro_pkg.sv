@@ -145,11 +145,13 @@ package ro_pkg;
     logic single;
   } grant_t;
 
-  // buffer to scheduler, ingress and guard, issued with the tail read
+  // buffer to scheduler, ingress and guard, issued in the cycle the packet's end is decided
   typedef struct packed {
     flow_t flow;
     len_t len;
     logic stomp;
+    logic ecc_error;
+    logic added;
   } pkt_end_t;
 
   // ingress to ingress-side bookkeeping, issued with the tail write

@@ -17,6 +17,7 @@ rtl/ro_fbuf_alloc.sv
 rtl/ro_fbuf_link.sv
 rtl/ro_fbuf_pq.sv
 rtl/ro_fbuf_read.sv
+rtl/ro_fbuf_drain.sv
 rtl/ro_fbuf.sv
 rtl/ro_flowtab.sv
 rtl/ro_alist.sv

@@ -56,6 +56,10 @@ module ro_tm
   logic ing_guard_pkt_in_valid_s1;
   pkt_in_t ing_guard_pkt_in_s1;
   count_t ing_guard_open_count;
+  logic fbuf_ing_abort_valid;
+  flow_t fbuf_ing_abort_flow;
+  logic fbuf_drain_end_valid;
+  pkt_in_t fbuf_drain_end;
 
   // scheduler and buffer
   logic sched_fbuf_append_valid_s2;
@@ -67,6 +71,8 @@ module ro_tm
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
   count_t fbuf_guard_read_count;
+  logic fbuf_guard_starved;
+  logic guard_fbuf_stall_stomp;
 
   // buffer and egress
   logic egr_fbuf_read_ok;
@@ -80,6 +86,10 @@ module ro_tm
   quantum_t csr_sched_quantum_write_value;
   flow_t csr_sched_quantum_read_flow;
   quantum_t sched_csr_quantum_read_value;
+  logic csr_sched_release_valid;
+  flow_t csr_sched_release_flow;
+  logic sched_csr_held_valid;
+  flow_t sched_csr_held_flow;
 
   // error reports
   logic ing_guard_err_valid;
@@ -126,6 +136,10 @@ module ro_tm
     .ing_sched_arrival_s2      (ing_sched_arrival_s2),
     .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
     .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+    .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
+    .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
+    .fbuf_drain_end_valid      (fbuf_drain_end_valid),
+    .fbuf_drain_end            (fbuf_drain_end),
     .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
     .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
     .ing_guard_open_count      (ing_guard_open_count),
@@ -154,6 +168,12 @@ module ro_tm
     .fbuf_pkt_end_valid_s3      (fbuf_pkt_end_valid_s3),
     .fbuf_pkt_end_s3            (fbuf_pkt_end_s3),
     .fbuf_guard_read_count      (fbuf_guard_read_count),
+    .fbuf_ing_abort_valid       (fbuf_ing_abort_valid),
+    .fbuf_ing_abort_flow        (fbuf_ing_abort_flow),
+    .fbuf_drain_end_valid       (fbuf_drain_end_valid),
+    .fbuf_drain_end             (fbuf_drain_end),
+    .fbuf_guard_starved         (fbuf_guard_starved),
+    .guard_fbuf_stall_stomp     (guard_fbuf_stall_stomp),
     .fbuf_egr_flit_valid_s5     (fbuf_egr_flit_valid_s5),
     .fbuf_egr_flit_s5           (fbuf_egr_flit_s5),
     .fbuf_guard_err_valid       (fbuf_guard_err_valid),
@@ -171,6 +191,9 @@ module ro_tm
   flow_t                ebrr_flowtab_charge_flow_s2;
   credit_t              ebrr_flowtab_charge_credit_s2;
   round_t               ebrr_flowtab_charge_ec_s2;
+  logic                 ebrr_flowtab_release_valid_s2;
+  flow_t                ebrr_flowtab_release_flow_s2;
+  logic                 ebrr_flowtab_release_queued_s2;
   logic                 ebrr_flowtab_select_valid_s2;
   flow_t                ebrr_flowtab_select_flow_s2;
   credit_t              flowtab_ebrr_select_credit_s3;
@@ -195,6 +218,7 @@ module ro_tm
   ro_ebrr u_ebrr (
     .clk                                 (clk),
     .rst_n                               (rst_sync_n),
+    .cfg                                 (csr_cfg),
     .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
     .ing_sched_arrival_s2                (ing_sched_arrival_s2),
     .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
@@ -214,6 +238,9 @@ module ro_tm
     .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
     .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
     .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+    .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+    .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
     .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
@@ -234,6 +261,10 @@ module ro_tm
     .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
     .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
     .alist_ebrr_occupied                 (alist_ebrr_occupied),
+    .csr_sched_release_valid             (csr_sched_release_valid),
+    .csr_sched_release_flow              (csr_sched_release_flow),
+    .sched_csr_held_valid                (sched_csr_held_valid),
+    .sched_csr_held_flow                 (sched_csr_held_flow),
     .sched_guard_err_valid               (sched_guard_err_valid),
     .sched_guard_err                     (sched_guard_err),
     .sched_events                        (sched_events)
@@ -253,6 +284,9 @@ module ro_tm
     .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
     .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
     .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+    .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+    .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
     .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
@@ -315,6 +349,10 @@ module ro_tm
     .ing_guard_pkt_in_s1          (ing_guard_pkt_in_s1),
     .fbuf_pkt_end_valid_s3        (fbuf_pkt_end_valid_s3),
     .fbuf_pkt_end_s3              (fbuf_pkt_end_s3),
+    .fbuf_drain_end_valid         (fbuf_drain_end_valid),
+    .fbuf_drain_end               (fbuf_drain_end),
+    .fbuf_guard_starved           (fbuf_guard_starved),
+    .guard_fbuf_stall_stomp       (guard_fbuf_stall_stomp),
     .ing_guard_err_valid          (ing_guard_err_valid),
     .ing_guard_err                (ing_guard_err),
     .fbuf_guard_err_valid         (fbuf_guard_err_valid),
@@ -356,6 +394,10 @@ module ro_tm
     .csr_sched_quantum_write_value (csr_sched_quantum_write_value),
     .csr_sched_quantum_read_flow   (csr_sched_quantum_read_flow),
     .sched_csr_quantum_read_value  (sched_csr_quantum_read_value),
+    .csr_sched_release_valid       (csr_sched_release_valid),
+    .csr_sched_release_flow        (csr_sched_release_flow),
+    .sched_csr_held_valid          (sched_csr_held_valid),
+    .sched_csr_held_flow           (sched_csr_held_flow),
     .guard_csr_log_valid           (guard_csr_log_valid),
     .guard_csr_log_entry           (guard_csr_log_entry),
     .guard_csr_log_count           (guard_csr_log_count),

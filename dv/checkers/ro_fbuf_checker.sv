@@ -1,28 +1,43 @@
 module ro_fbuf_checker
   import ro_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   write_valid,
-    input addr_t                                  write_addr,
-    input logic                                   write_stall,
-    input count_t                                 free_count,
-    input logic   [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map,
-    input logic                                   pop_valid,
-    input logic                                   pop_empty,
-    input logic                                   pop_appended,
-    input logic                                   need,
-    input logic                                   read_ok,
-    input logic                                   read_issue,
-    input addr_t                                  read_addr,
-    input logic                                   pkt_end_valid,
-    input logic   [NUM_BANKS-1:0]                 bank_read,
-    input logic   [NUM_BANKS-1:0]                 bank_write,
-    input logic                                   flit_valid
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     write_valid,
+    input addr_t                                    write_addr,
+    input logic                                     write_stall,
+    input count_t                                   free_count,
+    input logic     [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map,
+    input logic                                     pop_valid,
+    input logic                                     pop_empty,
+    input logic                                     pop_appended,
+    input logic                                     need,
+    input logic                                     read_ok,
+    input logic                                     read_issue,
+    input logic                                     ram_read,
+    input addr_t                                    read_addr,
+    input logic                                     pkt_end_valid,
+    input pkt_end_t                                 pkt_end,
+    input logic                                     reader_active,
+    input logic                                     reader_ready,
+    input addr_t                                    reader_addr,
+    input logic                                     drain_free_valid,
+    input addr_t                                    drain_free_addr,
+    input logic                                     rest_valid,
+    input logic                                     drain_full,
+    input logic                                     link_write,
+    input addr_t                                    link_write_from,
+    input logic                                     abort_valid,
+    input logic                                     write_head,
+    input logic     [NUM_BANKS-1:0]                 bank_read,
+    input logic     [NUM_BANKS-1:0]                 bank_write,
+    input logic                                     flit_valid
 );
 
   // shadow of the allocated addresses, kept apart from the design's bitmaps
   logic [BUF_FLITS-1:0] allocated_q;
+  logic [BUF_FLITS-1:0] draining_q;
+  logic aborted_q;
   logic [NUM_BANKS-1:0] bank_has_free;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_free
@@ -33,11 +48,33 @@ module ro_fbuf_checker
     if (!rst_n) begin
       allocated_q <= '0;
     end else begin
-      if (read_issue) begin
+      if (ram_read) begin
         allocated_q[read_addr] <= 1'b0;
+      end
+      if (drain_free_valid) begin
+        allocated_q[drain_free_addr] <= 1'b0;
       end
       if (write_valid) begin
         allocated_q[write_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // addresses freed by the drain and not written since, and an abort waiting for the next head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= '0;
+      aborted_q  <= 1'b0;
+    end else begin
+      if (drain_free_valid) begin
+        draining_q[drain_free_addr] <= 1'b1;
+      end
+      if (write_valid) begin
+        draining_q[write_addr] <= 1'b0;
+        aborted_q <= 1'b0;
+      end
+      if (abort_valid && !(write_valid && write_head)) begin
+        aborted_q <= 1'b1;
       end
     end
   end
@@ -46,8 +83,34 @@ module ro_fbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !allocated_q[write_addr])
   else $error("address %0d allocated twice", write_addr);
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> allocated_q[read_addr])
-  else $error("address %0d freed but not allocated", read_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> allocated_q[read_addr])
+  else $error("address %0d read and freed but not allocated", read_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_free_valid |-> allocated_q[drain_free_addr])
+  else $error("address %0d drained but not allocated", drain_free_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ram_read && drain_free_valid |-> read_addr != drain_free_addr)
+  else $error("address %0d freed by the read and the drain at once", read_addr);
+
+  // the drain never takes a flit that the read engine still has to read
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_free_valid && reader_active && reader_ready |->
+                   drain_free_addr != reader_addr)
+  else $error("drain frees address %0d ahead of the read engine", drain_free_addr);
+
+  // nothing is linked to a drained packet once its drain runs, and an abort ends the packet
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_write |-> !draining_q[link_write_from] || write_head)
+  else $error("flit linked behind address %0d while it was drained", link_write_from);
+
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_q && write_valid |-> write_head)
+  else $error("body flit written after an abort");
+
+  // one drain runs and at most one waits
+  assert property (@(posedge clk) disable iff (!rst_n) rest_valid |-> !drain_full)
+  else $error("ended packet with a drain already waiting");
 
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> free_count != '0)
   else $error("write with no free entry");
@@ -84,11 +147,23 @@ module ro_fbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read))
   else $error("more than one read in a cycle");
 
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> read_issue)
+  else $error("RAM read outside a read slot");
+
   assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == '0)
   else $error("write and read in one bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_end_valid |-> read_issue)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pkt_end_valid |-> read_issue || pkt_end.ecc_error)
   else $error("packet end without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pkt_end_valid && pkt_end.ecc_error |-> !read_issue && pkt_end.len != '0)
+  else $error("packet end of a double-bit error with a read or no flit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pkt_end_valid && pkt_end.added |-> read_issue && !ram_read)
+  else $error("added flit with a RAM read");
 
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> ##2 flit_valid)
   else $error("read not followed by a flit two cycles later");
@@ -99,22 +174,35 @@ module ro_fbuf_checker
 endmodule
 
 bind ro_fbuf ro_fbuf_checker u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .write_valid  (ing_fbuf_write_valid_s1),
-    .write_addr   (fbuf_ing_write_addr_s1),
-    .write_stall  (fbuf_ing_write_stall_s1),
-    .free_count   (fbuf_free_count),
-    .free_map     (u_alloc.free_map_q),
-    .pop_valid    (sched_fbuf_pop_valid_s2),
-    .pop_empty    (u_pq.pop_empty),
-    .pop_appended (u_pq.pop_appended),
-    .need         (fbuf_sched_need_s2),
-    .read_ok      (egr_fbuf_read_ok),
-    .read_issue   (fbuf_egr_read_issue_s3),
-    .read_addr    (read_addr_s3),
-    .pkt_end_valid(fbuf_pkt_end_valid_s3),
-    .bank_read    (bank_read_s3),
-    .bank_write   (bank_write_s1),
-    .flit_valid   (fbuf_egr_flit_valid_s5)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .write_valid     (ing_fbuf_write_valid_s1),
+    .write_addr      (fbuf_ing_write_addr_s1),
+    .write_stall     (fbuf_ing_write_stall_s1),
+    .free_count      (fbuf_free_count),
+    .free_map        (u_alloc.free_map_q),
+    .pop_valid       (sched_fbuf_pop_valid_s2),
+    .pop_empty       (u_pq.pop_empty),
+    .pop_appended    (u_pq.pop_appended),
+    .need            (fbuf_sched_need_s2),
+    .read_ok         (egr_fbuf_read_ok),
+    .read_issue      (fbuf_egr_read_issue_s3),
+    .ram_read        (ram_read_s3),
+    .read_addr       (read_addr_s3),
+    .pkt_end_valid   (fbuf_pkt_end_valid_s3),
+    .pkt_end         (fbuf_pkt_end_s3),
+    .reader_active   (u_read.active_q),
+    .reader_ready    (u_read.ready_q),
+    .reader_addr     (u_read.current_addr_q),
+    .drain_free_valid(drain_free_valid),
+    .drain_free_addr (drain_free_addr),
+    .rest_valid      (rest_valid),
+    .drain_full      (drain_full),
+    .link_write      (u_link.link_write),
+    .link_write_from (u_link.open_last_q),
+    .abort_valid     (fbuf_ing_abort_valid),
+    .write_head      (ing_fbuf_write_s1.head),
+    .bank_read       (bank_read_s3),
+    .bank_write      (bank_write_s1),
+    .flit_valid      (fbuf_egr_flit_valid_s5)
 );

@@ -31,7 +31,12 @@ module ro_ingress_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input count_t ing_guard_open_count,
     input logic fbuf_pkt_end_valid_s3,
-    input logic count_same_flow,
+    input logic fbuf_ing_abort_valid,
+    input flow_t fbuf_ing_abort_flow,
+    input logic fbuf_drain_end_valid,
+    input pkt_in_t fbuf_drain_end,
+    input logic head_in_slot,
+    input logic body_in_skid,
     input count_t flow_count[NUM_FLOWS]
 );
 
@@ -44,7 +49,11 @@ module ro_ingress_checker
   logic [CAP_AGE_W-1:0] cap_age_q;
   logic xoff_mismatch;
   logic count_overflow;
+  count_t end_taken;
+  count_t drain_taken;
   count_t end_available;
+  count_t drain_available;
+  flow_t open_flow_q;
 
   // largest length limit seen while the packet was open, because the limit may be rewritten
   assign packet_limit = (cfg.max_pkt_len > packet_limit_q) ? cfg.max_pkt_len : packet_limit_q;
@@ -88,8 +97,36 @@ module ro_ingress_checker
     end
   end
 
-  assign end_available = flow_count[fbuf_pkt_end_s3.flow] +
-      (count_same_flow ? count_t'(ing_guard_pkt_in_s1.len) : '0);
+  // everything taken off one flow in a cycle, with the flits it gains in that cycle
+  function automatic count_t taken(input flow_t flow);
+    count_t total;
+    total = '0;
+    if (fbuf_pkt_end_valid_s3 && fbuf_pkt_end_s3.flow == flow) begin
+      total = total + count_t'(fbuf_pkt_end_s3.len) - count_t'(fbuf_pkt_end_s3.added);
+    end
+    if (fbuf_drain_end_valid && fbuf_drain_end.flow == flow) begin
+      total = total + count_t'(fbuf_drain_end.len);
+    end
+    return total;
+  endfunction
+
+  function automatic count_t available(input flow_t flow);
+    return flow_count[flow] + ((ing_guard_pkt_in_valid_s1 && ing_guard_pkt_in_s1.flow == flow) ?
+        count_t'(ing_guard_pkt_in_s1.len) : '0);
+  endfunction
+
+  assign end_taken = taken(fbuf_pkt_end_s3.flow);
+  assign drain_taken = taken(fbuf_drain_end.flow);
+  assign end_available = available(fbuf_pkt_end_s3.flow);
+  assign drain_available = available(fbuf_drain_end.flow);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_flow_q <= '0;
+    end else if (ing_fbuf_write_valid_s1 && ing_fbuf_write_s1.head) begin
+      open_flow_q <= ing_fbuf_write_s1.flow;
+    end
+  end
 
   // crossbar protocol
   a_xbar_stable :
@@ -125,7 +162,7 @@ module ro_ingress_checker
 
   a_stalled_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_request && fbuf_ing_write_stall_s1 |=> write_request && $stable(
+    write_request && fbuf_ing_write_stall_s1 && !fbuf_ing_abort_valid |=> write_request && $stable(
       ing_fbuf_write_s1
   ));
 
@@ -151,7 +188,19 @@ module ro_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_guard_pkt_in_valid_s1 |-> ing_guard_pkt_in_s1.len <= packet_limit
       && ing_guard_pkt_in_s1.len <= len_t'(MAX_PKT_LEN)
-      && ing_guard_pkt_in_s1.len == len_t'(ing_guard_open_count) + 1'b1);
+      && ing_guard_pkt_in_s1.len == len_t'(ing_guard_open_count) + len_t'(ing_fbuf_write_valid_s1)
+      && ing_guard_pkt_in_s1.len != '0);
+
+  // an abort ends the packet open at the buffer, which has no tail written yet
+  a_abort_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fbuf_ing_abort_valid |-> ing_guard_open_count != '0 && fbuf_ing_abort_flow == open_flow_q
+      && !(ing_fbuf_write_valid_s1 && (ing_fbuf_write_s1.tail || ing_fbuf_write_s1.head)));
+
+  // what stage 1 holds at an abort is the aborted packet's rest and at most one head after it
+  a_abort_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fbuf_ing_abort_valid |-> !(head_in_slot && body_in_skid));
 
   // stomp flit of a missing tail
   a_stomp_flit :
@@ -172,7 +221,11 @@ module ro_ingress_checker
   // flit counts and xoff
   a_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fbuf_pkt_end_valid_s3 |-> end_available >= count_t'(fbuf_pkt_end_s3.len));
+    fbuf_pkt_end_valid_s3 |-> end_available >= end_taken);
+
+  a_drain_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fbuf_drain_end_valid |-> drain_available >= drain_taken);
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) !count_overflow);
@@ -195,7 +248,7 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .room_for_packet           (buf_room[0]),
     .pending_count             (pending_count_s1),
     .write_request             (write_request_s1),
-    .skid_busy                 (skid_busy_s1),
+    .skid_busy                 (skid_valid_s1 || skid_stomp_s1),
     .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
     .fbuf_free_count           (fbuf_free_count),
     .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
@@ -207,6 +260,11 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .ing_guard_open_count      (ing_guard_open_count),
     .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
     .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
-    .count_same_flow           (count_same_flow),
+    .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
+    .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
+    .fbuf_drain_end_valid      (fbuf_drain_end_valid),
+    .fbuf_drain_end            (fbuf_drain_end),
+    .head_in_slot              (flit_valid_s1 && flit_s1.head),
+    .body_in_skid              (skid_valid_s1 && !skid_flit_s1.head),
     .flow_count                (flow_count)
 );

@@ -903,6 +903,10 @@ module tb_egress;
   count_t fbuf_free_count;
   count_t fbuf_guard_read_count;
   count_t ing_guard_open_count;
+  logic fbuf_drain_end_valid;
+  pkt_in_t fbuf_drain_end;
+  logic fbuf_guard_starved;
+  logic guard_fbuf_stall_stomp;
   logic ing_guard_pkt_in_valid_s1;
   pkt_in_t ing_guard_pkt_in_s1;
   logic fbuf_pkt_end_valid_s3;
@@ -929,6 +933,10 @@ module tb_egress;
       .ing_guard_pkt_in_s1         (ing_guard_pkt_in_s1),
       .fbuf_pkt_end_valid_s3       (fbuf_pkt_end_valid_s3),
       .fbuf_pkt_end_s3             (fbuf_pkt_end_s3),
+      .fbuf_drain_end_valid        (fbuf_drain_end_valid),
+      .fbuf_drain_end              (fbuf_drain_end),
+      .fbuf_guard_starved          (fbuf_guard_starved),
+      .guard_fbuf_stall_stomp      (guard_fbuf_stall_stomp),
       .ing_guard_err_valid         (report_valid[0]),
       .ing_guard_err               (report[0]),
       .fbuf_guard_err_valid        (report_valid[1]),
@@ -947,56 +955,109 @@ module tb_egress;
       .guard_events                (guard_events)
   );
 
-  bit   buffer_enable;
-  bit   buffer_leak;
-  logic write_valid;
-  logic write_tail;
-  logic read_valid;
-  int   stored_lengths[$];
-  int   head_length;
+  bit     buffer_enable;
+  bit     buffer_leak;
+  bit     buffer_early;
+  logic   write_valid;
+  logic   write_tail;
+  logic   read_valid;
+  logic   early_end;
+  logic   added_end;
+  count_t engine_count;
+  count_t drain_unreported;
+  int     drain_left;
+  int     drain_total;
+  logic   drain_report;
+  int     drain_report_len;
+  int     stored_lengths   [$];
+  int     head_length;
+  int     added_ends;
+  int     drained_flits;
+  bit     early_pick;
 
+  // Early ends stop a packet at a read (stomp) or with an added flit, and the rest of the packet
+  // is freed one flit a cycle and reported as a drain end, as the buffer does.
   always @(negedge clk) begin
     write_valid <= 1'b0;
     write_tail  <= 1'b0;
     read_valid  <= 1'b0;
+    early_end   <= 1'b0;
+    added_end   <= 1'b0;
     if (rst_n && buffer_enable) begin
       if (fbuf_free_count > 1 && $urandom_range(1) == 1) begin
         write_valid <= 1'b1;
         write_tail  <= ing_guard_open_count == count_t'(MAX_PKT_LEN - 1) || $urandom_range(3) == 0;
       end
       if (stored_lengths.size() != 0 && $urandom_range(1) == 1) begin
-        read_valid <= 1'b1;
+        early_pick = $urandom_range(5) == 0;
+        if (buffer_early && early_pick && drain_left == 0 && !drain_report &&
+            head_length - int'(engine_count) >= 2) begin
+          if ($urandom_range(1) == 1) begin
+            early_end  <= 1'b1;
+            read_valid <= 1'b1;
+          end else begin
+            added_end <= 1'b1;
+          end
+        end else begin
+          read_valid <= 1'b1;
+        end
       end
     end
   end
 
   assign ing_guard_pkt_in_valid_s1 = write_valid && write_tail;
   assign ing_guard_pkt_in_s1 = '{flow : '0, len: len_t'(ing_guard_open_count + 1)};
-  assign fbuf_pkt_end_valid_s3 = read_valid && (int'(fbuf_guard_read_count) + 1 == head_length);
-  assign fbuf_pkt_end_s3 = '{flow : '0, len: len_t'(fbuf_guard_read_count + 1), stomp: 1'b0};
+  assign fbuf_pkt_end_valid_s3 = (read_valid && int'(engine_count) + 1 == head_length) ||
+      early_end || added_end;
+  assign fbuf_pkt_end_s3 = '{
+          flow : '0,
+          len: len_t'(engine_count + 1),
+          stomp: early_end || added_end,
+          ecc_error: 1'b0,
+          added: added_end
+      };
+  assign fbuf_guard_read_count = engine_count + drain_unreported;
+  assign fbuf_drain_end_valid = drain_report;
+  assign fbuf_drain_end = '{flow : '0, len: len_t'(drain_report_len)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fbuf_free_count <= count_t'(BUF_FLITS);
       ing_guard_open_count <= '0;
-      fbuf_guard_read_count <= '0;
+      engine_count <= '0;
+      drain_unreported <= '0;
+      drain_left <= 0;
+      drain_total <= 0;
+      drain_report <= 1'b0;
+      drain_report_len <= 0;
       stored_lengths.delete();
       head_length <= 0;
     end else begin
       fbuf_free_count <= fbuf_free_count - count_t'(write_valid) + count_t'(read_valid)
-          + count_t'(buffer_leak);
+          + count_t'(drain_left != 0) + count_t'(buffer_leak);
       if (write_valid) begin
         ing_guard_open_count <= write_tail ? '0 : ing_guard_open_count + 1;
         if (write_tail) stored_lengths.push_back(int'(ing_guard_open_count) + 1);
       end
-      if (read_valid) begin
-        if (fbuf_pkt_end_valid_s3) begin
-          fbuf_guard_read_count <= '0;
-          void'(stored_lengths.pop_front());
-        end else begin
-          fbuf_guard_read_count <= fbuf_guard_read_count + 1;
+      if (fbuf_pkt_end_valid_s3) begin
+        engine_count <= '0;
+        void'(stored_lengths.pop_front());
+        if (early_end || added_end) begin
+          drain_left  <= head_length - int'(engine_count) - int'(read_valid);
+          drain_total <= head_length - int'(engine_count) - int'(read_valid);
         end
+        if (added_end) added_ends++;
+      end else if (read_valid) begin
+        engine_count <= engine_count + 1;
       end
+      drain_report <= drain_left == 1;
+      if (drain_left != 0) begin
+        drain_left <= drain_left - 1;
+        drained_flits++;
+        if (drain_left == 1) drain_report_len <= drain_total;
+      end
+      drain_unreported <= drain_unreported + count_t'(drain_left != 0)
+          - (drain_report ? count_t'(drain_report_len) : '0);
       head_length <= stored_lengths.size() != 0 ? stored_lengths[0] : 0;
     end
   end
@@ -1025,6 +1086,85 @@ module tb_egress;
     csr_guard_log_pop = 1'b0;
   endtask
 
+  int stall_count;
+  int stomp_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stall_count += int'(guard_events.stall_timeout);
+      stomp_count += int'(guard_fbuf_stall_stomp);
+    end
+  end
+
+  // the information field of a stall report, the packet length, is not predicted here
+  function automatic err_report_t make_stall_report();
+    err_report_t value;
+    value = guard_csr_log_entry;
+    value.err_type = ERR_STALL;
+    value.flow = '0;
+    return value;
+  endfunction
+
+  // starved cycles in a row, then a gap of one cycle
+  task automatic starve(input int cycles);
+    fbuf_guard_starved = 1'b1;
+    repeat (cycles) @(negedge clk);
+    fbuf_guard_starved = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic expect_stomps(input string what, input int expected, input int stomps_before);
+    if (stomp_count - stomps_before != expected) begin
+      $error("%s: %0d stall stomps, expected %0d", what, stomp_count - stomps_before, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic stall_test();
+    int stomps_before;
+    int fired_at;
+    cfg.stall_limit = 16'd5;
+    @(negedge clk);
+
+    // interrupted runs never reach the limit
+    stomps_before = stomp_count;
+    for (int run = 0; run < 10; run++) starve(4);
+    expect_stomps("runs of four", 0, stomps_before);
+
+    // the pulse follows the cycle in which the fifth starved cycle is counted
+    stomps_before = stomp_count;
+    fbuf_guard_starved = 1'b1;
+    fired_at = -1;
+    for (int cycle = 0; cycle < 7; cycle++) begin
+      @(posedge clk);
+      if (guard_fbuf_stall_stomp && fired_at < 0) fired_at = cycle;
+      @(negedge clk);
+      if (guard_fbuf_stall_stomp) fbuf_guard_starved = 1'b0;
+    end
+    fbuf_guard_starved = 1'b0;
+    if (fired_at != 5) begin
+      $error("stall stomp in cycle %0d of the stall, expected 5", fired_at);
+      errors++;
+    end
+    expect_stomps("one run of the limit", 1, stomps_before);
+
+    // starvation that goes on after the pulse starts a new count
+    stomps_before = stomp_count;
+    starve(11);
+    expect_stomps("eleven starved cycles", 2, stomps_before);
+
+    // a limit of zero turns the watchdog off
+    cfg.stall_limit = '0;
+    stomps_before   = stomp_count;
+    starve(200);
+    expect_stomps("disabled watchdog", 0, stomps_before);
+    cfg.stall_limit = 16'(STALL_LIMIT_RESET);
+    if (guard_csr_log_valid || stall_count != 0) begin
+      $error("stall stomp pulse logged or counted without an added flit");
+      errors++;
+    end
+  endtask
+
   task automatic guard_test();
     err_report_t expected[$];
     int tag;
@@ -1036,6 +1176,31 @@ module tb_egress;
     repeat (MAX_PKT_LEN * 2 + 4) @(negedge clk);
     if (guard_csr_fatal_accounting || guard_csr_log_valid) begin
       $error("accounting fault raised on consistent counts");
+      errors++;
+    end
+
+    // early ends and drains keep the accounting balanced, and each added flit is a stall timeout
+    stall_test();
+    buffer_early = 1'b1;
+    buffer_enable = 1'b1;
+    added_ends = 0;
+    drained_flits = 0;
+    stall_count = 0;
+    for (int round = 0; round < 2000; round++) begin
+      @(negedge clk);
+      while (guard_csr_log_valid) pop_expect(make_stall_report());
+    end
+    buffer_enable = 1'b0;
+    repeat (MAX_PKT_LEN * 2 + 4) @(negedge clk);
+    while (guard_csr_log_valid) pop_expect(make_stall_report());
+    buffer_early = 1'b0;
+    if (added_ends == 0 || drained_flits == 0 || stall_count != added_ends) begin
+      $error("%0d added ends, %0d drained flits, %0d stall timeouts counted", added_ends,
+             drained_flits, stall_count);
+      errors++;
+    end
+    if (guard_csr_fatal_accounting) begin
+      $error("accounting fault raised across drains");
       errors++;
     end
 
@@ -1146,6 +1311,10 @@ module tb_egress;
     ack = '0;
     buffer_enable = 1'b0;
     buffer_leak = 1'b0;
+    buffer_early = 1'b0;
+    fbuf_guard_starved = 1'b0;
+    stall_count = 0;
+    stomp_count = 0;
     report_valid = '0;
     report = '0;
     csr_guard_log_pop = 1'b0;

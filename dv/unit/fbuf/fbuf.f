@@ -10,6 +10,7 @@ rtl/ro_fbuf_alloc.sv
 rtl/ro_fbuf_link.sv
 rtl/ro_fbuf_pq.sv
 rtl/ro_fbuf_read.sv
+rtl/ro_fbuf_drain.sv
 rtl/ro_fbuf.sv
 dv/checkers/ro_fbuf_checker.sv
 dv/unit/fbuf/tb_fbuf.sv

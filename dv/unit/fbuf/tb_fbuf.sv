@@ -35,6 +35,12 @@ module tb_fbuf;
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
   count_t fbuf_guard_read_count;
+  logic fbuf_ing_abort_valid;
+  flow_t fbuf_ing_abort_flow;
+  logic fbuf_drain_end_valid;
+  pkt_in_t fbuf_drain_end;
+  logic fbuf_guard_starved;
+  logic guard_fbuf_stall_stomp;
   logic fbuf_egr_flit_valid_s5;
   buf_flit_t fbuf_egr_flit_s5;
   logic fbuf_guard_err_valid;
@@ -61,6 +67,12 @@ module tb_fbuf;
       .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
       .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
       .fbuf_guard_read_count     (fbuf_guard_read_count),
+      .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
+      .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
+      .fbuf_drain_end_valid      (fbuf_drain_end_valid),
+      .fbuf_drain_end            (fbuf_drain_end),
+      .fbuf_guard_starved        (fbuf_guard_starved),
+      .guard_fbuf_stall_stomp    (guard_fbuf_stall_stomp),
       .fbuf_egr_flit_valid_s5    (fbuf_egr_flit_valid_s5),
       .fbuf_egr_flit_s5          (fbuf_egr_flit_s5),
       .fbuf_guard_err_valid      (fbuf_guard_err_valid),
@@ -109,6 +121,10 @@ module tb_fbuf;
   int flit_granted[$];
   int packet_first[$];
   int packet_length[$];
+  bit flit_poison[$];
+  bit flit_forced[$];
+  bit flit_read[$];
+  int flit_packet[$];
 
   // scheduler view: packets appended per flow, and the flits owed to the read engine and the link
   int flow_queue[NUM_FLOWS][$];
@@ -123,6 +139,8 @@ module tb_fbuf;
   int arrival_packet;
   addr_t arrival_addr;
   int inject_flit;
+  bit inject_double;
+  int write_flit_now;
   int held_flit;
   bit held_poison;
   bit held_stomp;
@@ -151,6 +169,29 @@ module tb_fbuf;
   bit pattern_long;
   int pattern_short_flow;
   int pattern_long_flow;
+  int force_poison_position;
+  int force_double_position;
+
+  // early ends: the packet in service, a double-bit error read in the last cycle, an end owed by
+  // such an error, a stall stomp owed, and the flits owed to the drain in the order it frees them
+  int service_packet;
+  int service_read;
+  int ecc_flit;
+  bit ecc_end_due;
+  int ecc_end_packet;
+  int ecc_end_read;
+  bit stall_pulse;
+  bit stall_owed;
+  bit abort_now;
+  int added_flow[$];
+  addr_t owed_addr[$];
+  bit owed_last[$];
+  int owed_flow[$];
+  int owed_count;
+  bit drain_end_due;
+  int drain_end_flow;
+  int drain_end_len;
+  int unreported;
 
   // results
   int errors;
@@ -172,6 +213,13 @@ module tb_fbuf;
   int single_seen;
   int double_seen;
   int marked_seen;
+  int drained;
+  int longest_drain;
+  int poison_ends;
+  int ecc_ends_at_error;
+  int ecc_ends_after;
+  int stall_ends;
+  int aborts;
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] data;
@@ -219,6 +267,8 @@ module tb_fbuf;
     pop_first = -1;
     pattern_on = 1'b0;
     write_budget = -1;
+    force_poison_position = -1;
+    force_double_position = -1;
     head_gap = 0;
     head_gap_left = 0;
     case (phase)
@@ -320,6 +370,10 @@ module tb_fbuf;
       flit_head.push_back(position == 0);
       flit_tail.push_back(position == length - 1);
       flit_marked.push_back(1'b0);
+      flit_poison.push_back(1'b0);
+      flit_forced.push_back(1'b0);
+      flit_read.push_back(1'b0);
+      flit_packet.push_back(packet);
       flit_single_error.push_back(1'b0);
       flit_double_error.push_back(1'b0);
       flit_written.push_back(1'b0);
@@ -369,9 +423,10 @@ module tb_fbuf;
     if (flit_head[flit] && !flit_tail[flit]) begin
       head_gap_left = head_gap;
     end
-    poison = chance(inject_percent / 2);
+    poison = chance(inject_percent / 2) || flit_position[flit] == force_poison_position;
     stomp = chance(inject_percent / 2);
     flit_marked[flit] = poison || stomp;
+    flit_poison[flit] = poison;
     offer_write(flit, poison, stomp);
   endtask
 
@@ -428,9 +483,30 @@ module tb_fbuf;
     sched_fbuf_pop_flow_s2  = flow_t'(flow);
   endtask
 
+  // the flit added by a stall stomp: zero data, tail and stomp, no ECC event
+  task automatic check_added();
+    int flow;
+    flow = added_flow.pop_front();
+    if (fbuf_egr_flit_s5.data !== '0 || int'(fbuf_egr_flit_s5.flow) != flow ||
+        fbuf_egr_flit_s5.head !== 1'b0 || fbuf_egr_flit_s5.tail !== 1'b1 ||
+        fbuf_egr_flit_s5.stomp !== 1'b1) begin
+      fail($sformatf(
+           "added flit: flow %0d head %0b tail %0b stomp %0b",
+           fbuf_egr_flit_s5.flow,
+           fbuf_egr_flit_s5.head,
+           fbuf_egr_flit_s5.tail,
+           fbuf_egr_flit_s5.stomp
+           ));
+    end
+    if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
+      fail("ECC event on the added flit");
+    end
+  endtask
+
   task automatic check_output();
     int flit;
     bit expect_stomp;
+    bit expect_tail;
     if (!fbuf_egr_flit_valid_s5) begin
       if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
         fail("ECC event without a flit");
@@ -446,12 +522,17 @@ module tb_fbuf;
     if (phase == PHASE_LONE) begin
       lone_sent++;
     end
-    expect_stomp = flit_marked[flit] || flit_double_error[flit];
+    if (flit < 0) begin
+      check_added();
+      return;
+    end
+    expect_stomp = flit_marked[flit] || flit_double_error[flit] || flit_forced[flit];
+    expect_tail  = flit_tail[flit] || flit_poison[flit] || flit_forced[flit];
     if (!flit_double_error[flit] && fbuf_egr_flit_s5.data !== flit_data[flit]) begin
       fail($sformatf("flit %0d data mismatch", flit));
     end
     if (fbuf_egr_flit_s5.flow !== flit_flow[flit] || fbuf_egr_flit_s5.head !== flit_head[flit] ||
-        fbuf_egr_flit_s5.tail !== flit_tail[flit] || fbuf_egr_flit_s5.stomp !== expect_stomp) begin
+        fbuf_egr_flit_s5.tail !== expect_tail || fbuf_egr_flit_s5.stomp !== expect_stomp) begin
       fail($sformatf(
            "flit %0d: flow %0d head %0b tail %0b stomp %0b, expected %0d %0b %0b %0b",
            flit,
@@ -461,7 +542,7 @@ module tb_fbuf;
            fbuf_egr_flit_s5.stomp,
            flit_flow[flit],
            flit_head[flit],
-           flit_tail[flit],
+           expect_tail,
            expect_stomp
            ));
     end
@@ -496,16 +577,102 @@ module tb_fbuf;
     end
   endtask
 
+  // The rest of an ended packet leaves the read order. Its stored flits, the one written in this
+  // cycle included, are owed to the drain, and a packet still open is aborted at intake.
+  function automatic bit end_packet(int packet, int read);
+    int first;
+    int count;
+    int flit;
+    bit open_now;
+    first = packet_first[packet];
+    while (read_order.size() != 0 && flit_packet[read_order[0]] == packet) begin
+      void'(read_order.pop_front());
+    end
+    open_now = open_valid && open_packet == packet &&
+        !(write_flit_now >= 0 && flit_tail[write_flit_now]);
+    count = 0;
+    for (int position = read; position < packet_length[packet]; position++) begin
+      flit = first + position;
+      if (flit_written[flit] || flit == write_flit_now) begin
+        owed_addr.push_back(flit == write_flit_now ? fbuf_ing_write_addr_s1 : flit_addr[flit]);
+        owed_flow.push_back(int'(flit_flow[first]));
+        owed_last.push_back(1'b0);
+        count++;
+      end
+    end
+    if (count != 0) begin
+      owed_last[owed_last.size()-1] = 1'b1;
+    end
+    if (open_now) begin
+      aborts++;
+      abort_now = 1'b1;
+    end
+    return open_now;
+  endfunction
+
+  task automatic check_end(string what, int packet, int length, bit stomp, bit ecc_error,
+                           bit added);
+    if (!fbuf_pkt_end_valid_s3 || int'(fbuf_pkt_end_s3.flow) != int'(flit_flow[packet_first[packet]])
+        || int'(fbuf_pkt_end_s3.len) != length || fbuf_pkt_end_s3.stomp !== stomp ||
+        fbuf_pkt_end_s3.ecc_error !== ecc_error || fbuf_pkt_end_s3.added !== added) begin
+      fail($sformatf(
+           "%s of packet %0d: end %0b flow %0d len %0d stomp %0b ecc %0b added %0b, expected len %0d",
+           what,
+           packet,
+           fbuf_pkt_end_valid_s3,
+           fbuf_pkt_end_s3.flow,
+           fbuf_pkt_end_s3.len,
+           fbuf_pkt_end_s3.stomp,
+           fbuf_pkt_end_s3.ecc_error,
+           fbuf_pkt_end_s3.added,
+           length
+           ));
+    end
+  endtask
+
+  task automatic check_abort(bit expected, int packet);
+    if (fbuf_ing_abort_valid !== expected || (expected &&
+        int'(fbuf_ing_abort_flow) != int'(flit_flow[packet_first[packet]]))) begin
+      fail($sformatf(
+           "abort %0b flow %0d, expected %0b", fbuf_ing_abort_valid, fbuf_ing_abort_flow, expected
+           ));
+    end
+  endtask
+
   task automatic check_issue();
     int flit;
-    int packet_start;
+    int packet;
+    bit end_now;
+    bit after_error;
+
+    // a double-bit error ends its packet two cycles after the read, with no read in that cycle
+    if (ecc_end_due) begin
+      ecc_end_due = 1'b0;
+      if (fbuf_egr_read_issue_s3) begin
+        fail("read in the cycle of a double-bit error end");
+      end
+      check_end("double-bit error end", ecc_end_packet, ecc_end_read, 1'b1, 1'b1, 1'b0);
+      check_abort(end_packet(ecc_end_packet, ecc_end_read), ecc_end_packet);
+      return;
+    end
+
     if (!fbuf_egr_read_issue_s3) begin
       if (fbuf_pkt_end_valid_s3) begin
         fail("packet end without a read");
       end
+      check_abort(1'b0, 0);
+      if (ecc_flit >= 0) begin
+        flit_forced[ecc_flit] = 1'b1;
+        ecc_end_due = 1'b1;
+        ecc_end_packet = flit_packet[ecc_flit];
+        ecc_end_read = flit_position[ecc_flit] + 1;
+        ecc_ends_at_error++;
+        ecc_flit = -1;
+      end
       // the read engine needs a cycle after the grant and two after the write of a flit
       if (egr_fbuf_read_ok && read_order.size() != 0 && flit_written[read_order[0]] &&
-          cycles >= flit_cycle[read_order[0]] + 2 && cycles > flit_granted[read_order[0]]) begin
+          cycles >= flit_cycle[read_order[0]] + 2 && cycles > flit_granted[read_order[0]] &&
+          !stall_owed && !u_dut.drain_full) begin
         lost_reads++;
       end
       return;
@@ -513,36 +680,118 @@ module tb_fbuf;
     if (!egr_fbuf_read_ok) begin
       fail("read without permission");
     end
+
+    // stall stomp: the added flit takes the read slot, no RAM is read
+    if (stall_owed) begin
+      stall_owed = 1'b0;
+      stall_ends++;
+      if (u_dut.bank_read_s3 != '0) begin
+        fail("RAM read for the added flit");
+      end
+      check_end("stall stomp", service_packet, service_read + 1, 1'b1, 1'b0, 1'b1);
+      link_order.push_back(-1);
+      added_flow.push_back(int'(flit_flow[packet_first[service_packet]]));
+      check_abort(end_packet(service_packet, service_read), service_packet);
+      return;
+    end
+
     if (read_order.size() == 0) begin
       fail("read with nothing granted");
       return;
     end
     flit = read_order.pop_front();
+    packet = flit_packet[flit];
+    flit_read[flit] = 1'b1;
     issued++;
     if (!flit_written[flit]) begin
       fail($sformatf("flit %0d read before it was written", flit));
     end
-    packet_start = flit - flit_position[flit];
     if (flit_head[flit] && !flit_written[flit+packet_length_of(flit)-1]) begin
       cut_through++;
     end
     if (flit_cycle[flit] == cycles - 1) begin
       next_cycle_reads++;
     end
-    if (int'(fbuf_guard_read_count) != flit_position[flit]) begin
+    if (int'(fbuf_guard_read_count) != flit_position[flit] + unreported) begin
       fail($sformatf(
-           "read count %0d at flit position %0d", fbuf_guard_read_count, flit_position[flit]));
-    end
-    if (fbuf_pkt_end_valid_s3 !== flit_tail[flit]) begin
-      fail($sformatf("flit %0d: packet end %0b", flit, fbuf_pkt_end_valid_s3));
-    end else if (flit_tail[flit] && (fbuf_pkt_end_s3.flow !== flit_flow[packet_start] ||
-                                     int'(fbuf_pkt_end_s3.len) != flit_position[flit] + 1 ||
-                                     fbuf_pkt_end_s3.stomp !== 1'b0)) begin
-      fail($sformatf(
-           "flit %0d: packet end flow %0d len %0d", flit, fbuf_pkt_end_s3.flow, fbuf_pkt_end_s3.len
+           "read count %0d at flit position %0d with %0d drained",
+           fbuf_guard_read_count,
+           flit_position[flit],
+           unreported
            ));
     end
+    service_packet = packet;
+    service_read = flit_position[flit] + 1;
+
+    // the flit read right behind a double-bit error becomes the last
+    after_error = ecc_flit >= 0;
+    if (after_error) begin
+      flit_forced[flit] = 1'b1;
+      ecc_flit = -1;
+    end
+
+    end_now = flit_tail[flit] || flit_poison[flit];
+    if (end_now) begin
+      check_end("packet end", packet, flit_position[flit] + 1, flit_marked[flit], 1'b0, 1'b0);
+    end else if (fbuf_pkt_end_valid_s3) begin
+      fail($sformatf("flit %0d: packet end on a flit that is not the last", flit));
+    end
+    if (end_now && !flit_tail[flit]) begin
+      poison_ends++;
+      check_abort(end_packet(packet, flit_position[flit] + 1), packet);
+    end else begin
+      check_abort(1'b0, 0);
+    end
+    if (after_error && !end_now) begin
+      ecc_end_due = 1'b1;
+      ecc_end_packet = packet;
+      ecc_end_read = flit_position[flit] + 1;
+      ecc_ends_after++;
+    end
+    if (flit_double_error[flit] && !end_now && !flit_forced[flit]) begin
+      ecc_flit = flit;
+    end
     link_order.push_back(flit);
+  endtask
+
+  // drain frees in link order, one report per packet in the cycle after its last free
+  task automatic check_drain();
+    if (fbuf_drain_end_valid !== drain_end_due || (drain_end_due &&
+        (int'(fbuf_drain_end.flow) != drain_end_flow || int'(fbuf_drain_end.len) != drain_end_len)))
+    begin
+      fail($sformatf(
+           "drain end %0b flow %0d len %0d, expected %0b flow %0d len %0d",
+           fbuf_drain_end_valid,
+           fbuf_drain_end.flow,
+           fbuf_drain_end.len,
+           drain_end_due,
+           drain_end_flow,
+           drain_end_len
+           ));
+    end
+    if (drain_end_due) begin
+      unreported -= drain_end_len;
+      drain_end_due = 1'b0;
+    end
+    if (u_dut.drain_free_valid) begin
+      if (owed_addr.size() == 0 || u_dut.drain_free_addr !== owed_addr[0]) begin
+        fail($sformatf("drain frees address %0d", u_dut.drain_free_addr));
+      end else begin
+        owed_count++;
+        drained++;
+        unreported++;
+        if (owed_last[0]) begin
+          drain_end_due = 1'b1;
+          drain_end_flow = owed_flow[0];
+          drain_end_len = owed_count;
+          longest_drain = (owed_count > longest_drain) ? owed_count : longest_drain;
+          owed_count = 0;
+        end
+        void'(owed_addr.pop_front());
+        void'(owed_last.pop_front());
+        void'(owed_flow.pop_front());
+      end
+    end
   endtask
 
   function automatic int packet_length_of(int flit);
@@ -566,7 +815,7 @@ module tb_fbuf;
     cycles++;
 
     if (inject_flit >= 0) begin
-      if (chance(60)) begin
+      if (chance(60) && !inject_double) begin
         flit_single_error[inject_flit] = 1'b1;
         single_injected++;
         flip(flit_addr[inject_flit], pick(0, RAM_W - 1));
@@ -582,7 +831,8 @@ module tb_fbuf;
         flip(flit_addr[inject_flit], ram_bit(word, first_bit));
         flip(flit_addr[inject_flit], ram_bit(word, second_bit));
       end
-      inject_flit = -1;
+      inject_flit   = -1;
+      inject_double = 1'b0;
     end
 
     sched_fbuf_append_valid_s2 = arrival_valid;
@@ -591,7 +841,7 @@ module tb_fbuf;
       sched_fbuf_append_s2 = '{
           flow : flit_flow[packet_first[arrival_packet]],
           head_addr: arrival_addr,
-          single: packet_length[arrival_packet] == 1
+          single: packet_length[arrival_packet] == 1 || flit_poison[packet_first[arrival_packet]]
       };
       flow_queue[sched_fbuf_append_s2.flow].push_back(arrival_packet);
     end
@@ -609,12 +859,18 @@ module tb_fbuf;
       egr_fbuf_read_ok = chance(read_percent);
     end
 
+    guard_fbuf_stall_stomp = stall_pulse;
+    if (stall_pulse) begin
+      stall_owed = 1'b1;
+    end
+
     #1;
     drive_write(flit);
+    write_flit_now = flit;
     drive_pop();
 
     #1;
-    expected_free = BUF_FLITS - written + issued;
+    expected_free = BUF_FLITS - written + issued + drained;
     if (int'(fbuf_free_count) != expected_free) begin
       fail($sformatf("free count %0d, expected %0d", fbuf_free_count, expected_free));
     end
@@ -645,6 +901,7 @@ module tb_fbuf;
 
     check_issue();
     check_output();
+    check_drain();
 
     arrival_valid = 1'b0;
     if (flit >= 0) begin
@@ -668,6 +925,19 @@ module tb_fbuf;
       if (chance(inject_percent)) begin
         inject_flit = flit;
       end
+      if (flit_position[flit] == force_double_position) begin
+        inject_flit   = flit;
+        inject_double = 1'b1;
+      end
+    end
+
+    // an aborted packet is not written any further
+    if (abort_now) begin
+      abort_now  = 1'b0;
+      open_valid = 1'b0;
+      if (held_flit >= 0 && flit_packet[held_flit] == service_packet) begin
+        held_flit = -1;
+      end
     end
 
     if (phase == PHASE_LONE) begin
@@ -682,7 +952,8 @@ module tb_fbuf;
       queued += flow_queue[flow].size();
     end
     return !open_valid && !arrival_valid && queued == 0 && read_order.size() == 0 &&
-        link_order.size() == 0 && !fbuf_egr_flit_valid_s5;
+        link_order.size() == 0 && !fbuf_egr_flit_valid_s5 && owed_addr.size() == 0 &&
+        !drain_end_due && !ecc_end_due && ecc_flit < 0 && !stall_owed;
   endfunction
 
   // The buffer is filled but for one entry, which the head of a 2-flit packet takes. Its tail
@@ -789,6 +1060,106 @@ module tb_fbuf;
     end
   endtask
 
+  // Directed early ends. A complete packet of MAX_PKT_LEN flits ended at its second flit is
+  // drained whole; an open one ended at its second flit is aborted and its stored rest drained; a
+  // double-bit error ends its packet at the next flit read right behind it, or at its own flit.
+  task automatic run_stomp();
+    int count_before;
+    set_phase(PHASE_SCRIPT);
+    read_percent = 100;
+
+    pop_percent = 0;
+    fixed_flow = 1;
+    fixed_length = MAX_PKT_LEN;
+    force_poison_position = 1;
+    write_budget = MAX_PKT_LEN;
+    write_all();
+    force_poison_position = -1;
+    count_before = drained;
+    pop_percent = 100;
+    repeat (MAX_PKT_LEN + 10) step();
+    if (drained - count_before != MAX_PKT_LEN - 2) begin
+      fail($sformatf(
+           "%0d flits drained of a packet ended at its second flit", drained - count_before));
+    end
+
+    count_before = aborts;
+    fixed_flow = 2;
+    head_gap = 2;
+    force_poison_position = 1;
+    write_budget = 3;
+    repeat (12) step();
+    force_poison_position = -1;
+    head_gap = 0;
+    write_budget = 0;
+    repeat (MAX_PKT_LEN + 10) step();
+    if (aborts - count_before != 1) begin
+      fail("open packet ended at a poisoned flit not aborted");
+    end
+
+    pop_percent = 0;
+    fixed_flow = 3;
+    force_double_position = 1;
+    write_budget = MAX_PKT_LEN;
+    write_all();
+    repeat (2) step();
+    pop_percent = 100;
+    repeat (MAX_PKT_LEN + 10) step();
+
+    count_before = aborts;
+    fixed_length = 4;
+    write_budget = 2;
+    repeat (12) step();
+    force_double_position = -1;
+    write_budget = 0;
+    repeat (10) step();
+    if (aborts - count_before != 1) begin
+      fail("open packet ended by a double-bit error not aborted");
+    end
+  endtask
+
+  // The stall stomp ends a starved packet with an added flit in the next cycle with read
+  // permission. The packet is still open at intake, so it is aborted there.
+  task automatic run_stall();
+    set_phase(PHASE_SCRIPT);
+    read_percent = 100;
+    fixed_flow   = 3;
+    fixed_length = 4;
+    write_budget = 2;
+    repeat (10) step();
+    if (!fbuf_guard_starved) begin
+      fail("starved packet not reported");
+    end
+    read_percent = 0;
+    step();
+    if (fbuf_guard_starved) begin
+      fail("starvation reported without read permission");
+    end
+    stall_pulse = 1'b1;
+    step();
+    stall_pulse = 1'b0;
+    repeat (3) step();
+    if (stall_owed == 1'b0) begin
+      fail("added flit sent without read permission");
+    end
+    read_percent = 100;
+    repeat (8) step();
+
+    // the same with the next flits stored but not read when the stomp comes
+    fixed_length = MAX_PKT_LEN;
+    write_budget = 2;
+    repeat (10) step();
+    read_percent = 0;
+    write_budget = 1;
+    repeat (3) step();
+    stall_pulse = 1'b1;
+    step();
+    stall_pulse  = 1'b0;
+    read_percent = 100;
+    write_budget = 0;
+    repeat (MAX_PKT_LEN + 10) step();
+  endtask
+
   task automatic check_codec(logic [CODE_W-1:0] error, bit expect_corrected,
                              bit expect_uncorrectable);
     codec_received = {codec_check, codec_data} ^ error;
@@ -849,7 +1220,16 @@ module tb_fbuf;
     open_valid = 1'b0;
     arrival_valid = 1'b0;
     inject_flit = -1;
+    inject_double = 1'b0;
     held_flit = -1;
+    write_flit_now = -1;
+    ecc_flit = -1;
+    ecc_end_due = 1'b0;
+    stall_pulse = 1'b0;
+    stall_owed = 1'b0;
+    abort_now = 1'b0;
+    drain_end_due = 1'b0;
+    guard_fbuf_stall_stomp = 1'b0;
     burst_on = 1'b1;
     errors = 0;
     cycles = 0;
@@ -869,6 +1249,10 @@ module tb_fbuf;
       end
       "fbuf_bank": begin
         run_bank_concentration();
+      end
+      "fbuf_stomp": begin
+        run_stomp();
+        run_stall();
       end
       default: begin
         run_bank_concentration();
@@ -900,6 +1284,13 @@ module tb_fbuf;
     if (int'(fbuf_free_count) != BUF_FLITS) begin
       fail($sformatf("free count %0d after the drain", fbuf_free_count));
     end
+    // errors in flits that were drained are never seen
+    single_injected = 0;
+    double_injected = 0;
+    foreach (flit_read[flit]) begin
+      single_injected += int'(flit_read[flit] && flit_single_error[flit]);
+      double_injected += int'(flit_read[flit] && flit_double_error[flit]);
+    end
     if (single_seen != single_injected || double_seen != double_injected) begin
       fail($sformatf(
            "ECC errors seen %0d/%0d of %0d/%0d injected",
@@ -913,6 +1304,7 @@ module tb_fbuf;
       fail($sformatf("lone flow sent %0d flits in %0d cycles", lone_sent, lone_cycles));
     end
     if (test != "fbuf_corner" && test != "fbuf_secded" && test != "fbuf_bank" &&
+        test != "fbuf_stomp" &&
         (pop_empty_appended == 0 || pop_one_appended == 0 ||
                                   cut_through == 0 || next_cycle_reads == 0)) begin
       fail("same-cycle append and pop or cut-through not exercised");
@@ -920,6 +1312,14 @@ module tb_fbuf;
     if (test == "fbuf_random" && (stalled_writes == 0 || single_seen == 0 || double_seen == 0 ||
                                 marked_seen == 0)) begin
       fail("stalled writes, ECC errors or marked flits not exercised");
+    end
+    if (test == "fbuf_random" && (poison_ends == 0 || ecc_ends_at_error + ecc_ends_after == 0 ||
+                                drained == 0)) begin
+      fail("early ends or drains not exercised");
+    end
+    if (test == "fbuf_stomp" && (ecc_ends_at_error == 0 || ecc_ends_after == 0 ||
+                               stall_ends != 2 || longest_drain < MAX_PKT_LEN - 2)) begin
+      fail("directed early ends incomplete");
     end
 
     $display("MEASURE flits %0d written %0d sent in %0d cycles", written, sent, cycles);
@@ -932,6 +1332,10 @@ module tb_fbuf;
         next_cycle_reads, own_successor);
     $display("MEASURE ECC corrected %0d uncorrectable %0d, marked %0d", single_seen, double_seen,
              marked_seen);
+    $display(
+        "MEASURE early ends: %0d poison, %0d double-bit at the flit, %0d after it, %0d stall, %0d aborts",
+        poison_ends, ecc_ends_at_error, ecc_ends_after, stall_ends, aborts);
+    $display("MEASURE drained %0d flits, longest drain %0d", drained, longest_drain);
     if (errors == 0) begin
       $display("TEST %s PASSED", test);
     end else begin

@@ -42,6 +42,10 @@ module tb_ingress;
   arrival_t ing_sched_arrival_s2;
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
+  logic fbuf_ing_abort_valid;
+  flow_t fbuf_ing_abort_flow;
+  logic fbuf_drain_end_valid;
+  pkt_in_t fbuf_drain_end;
   logic ing_guard_pkt_in_valid_s1;
   pkt_in_t ing_guard_pkt_in_s1;
   count_t ing_guard_open_count;
@@ -104,6 +108,10 @@ module tb_ingress;
       .ing_sched_arrival_s2      (ing_sched_arrival_s2),
       .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
       .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
+      .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
+      .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
+      .fbuf_drain_end_valid      (fbuf_drain_end_valid),
+      .fbuf_drain_end            (fbuf_drain_end),
       .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
       .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
       .ing_guard_open_count      (ing_guard_open_count),
@@ -157,11 +165,11 @@ module tb_ingress;
           void'(expected_writes.pop_front());
         end
         packet_flits = ing_fbuf_write_s1.head ? 1 : packet_flits + 1;
-        if (ing_guard_pkt_in_valid_s1 !== ing_fbuf_write_s1.tail) begin
+        if (ing_guard_pkt_in_valid_s1 !== (ing_fbuf_write_s1.tail || fbuf_ing_abort_valid)) begin
           $error("pkt_in %0d with tail %0d", ing_guard_pkt_in_valid_s1, ing_fbuf_write_s1.tail);
           errors++;
         end
-        if (ing_fbuf_write_s1.tail) begin
+        if (ing_fbuf_write_s1.tail || fbuf_ing_abort_valid) begin
           if (int'(ing_guard_pkt_in_s1.len) != packet_flits ||
               ing_guard_pkt_in_s1.flow != ing_fbuf_write_s1.flow) begin
             $error("pkt_in flow %0d len %0d, expected flow %0d len %0d", ing_guard_pkt_in_s1.flow,
@@ -176,6 +184,15 @@ module tb_ingress;
                  ing_sched_lookup_flow_s1, ing_fbuf_write_s1.head);
           errors++;
         end
+      end else if (fbuf_ing_abort_valid) begin
+        if (!ing_guard_pkt_in_valid_s1 || int'(ing_guard_pkt_in_s1.len) != packet_flits ||
+            ing_guard_pkt_in_s1.flow != fbuf_ing_abort_flow) begin
+          $error("abort reported as pkt_in %0d flow %0d len %0d, expected flow %0d len %0d",
+                 ing_guard_pkt_in_valid_s1, ing_guard_pkt_in_s1.flow, ing_guard_pkt_in_s1.len,
+                 fbuf_ing_abort_flow, packet_flits);
+          errors++;
+        end
+        stored_packets.push_back('{flow : fbuf_ing_abort_flow, len: ing_guard_pkt_in_s1.len});
       end else if (ing_sched_lookup_valid_s1 || ing_guard_pkt_in_valid_s1) begin
         $error("lookup or pkt_in without a write");
         errors++;
@@ -290,7 +307,7 @@ module tb_ingress;
     packet = stored_packets.pop_front();
     @(negedge clk);
     fbuf_pkt_end_valid_s3 = 1'b1;
-    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, stomp: 1'b0};
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, default: 1'b0};
     free_release = count_t'(packet.len);
     @(negedge clk);
     fbuf_pkt_end_valid_s3 = 1'b0;
@@ -557,7 +574,7 @@ module tb_ingress;
     @(negedge clk);
     xbar_valid = 1'b0;
     fbuf_pkt_end_valid_s3 = 1'b1;
-    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, stomp: 1'b0};
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, default: 1'b0};
     free_release = count_t'(packet.len);
     check_count("tail write with the packet end", int'(ing_guard_pkt_in_valid_s1), 1);
     @(negedge clk);
@@ -720,6 +737,207 @@ module tb_ingress;
     release_all();
   endtask
 
+  // the buffer ends the open packet: one pulse of the abort, given at a falling edge
+  task automatic abort(input flow_t flow);
+    @(negedge clk);
+    fbuf_ing_abort_valid = 1'b1;
+    fbuf_ing_abort_flow  = flow;
+    @(negedge clk);
+    fbuf_ing_abort_valid = 1'b0;
+  endtask
+
+  // release of an aborted packet: r flits read (the last one added if added is set), the rest
+  // reported by the drain end a few cycles later
+  task automatic release_aborted(input int read, input bit added, input int drained);
+    stored_packet_t packet;
+    packet = stored_packets.pop_front();
+    if (int'(packet.len) != read - int'(added) + drained) begin
+      $error("aborted packet of %0d flits released as %0d read and %0d drained", packet.len, read,
+             drained);
+      errors++;
+    end
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{
+        flow : packet.flow,
+        len: len_t'(read),
+        stomp: 1'b1,
+        added: added,
+        default: 1'b0
+    };
+    free_release = count_t'(read - int'(added));
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+    repeat (2) @(negedge clk);
+    if (drained != 0) begin
+      fbuf_drain_end_valid = 1'b1;
+      fbuf_drain_end = '{flow : packet.flow, len: len_t'(drained)};
+      free_release = count_t'(drained);
+      @(negedge clk);
+      fbuf_drain_end_valid = 1'b0;
+      free_release = '0;
+    end
+  endtask
+
+  // the first flits of a packet, stored, with its tail still to come
+  task automatic send_open(input flow_t flow, input int count);
+    xbar_flit_t flit;
+    for (int i = 0; i < count; i++) begin
+      flit = make_flit(flow, i == 0, 1'b0);
+      expected_writes.push_back(stored(flit, flow));
+      send(flit);
+    end
+  endtask
+
+  // flits of the rest of a packet, sent by the crossbar and discarded
+  task automatic send_rest(input flow_t flow, input int count, input bit with_tail);
+    for (int i = 0; i < count; i++) begin
+      send(make_flit(flow, 1'b0, with_tail && i == count - 1));
+    end
+  endtask
+
+  task automatic test_abort();
+    flow_t flow;
+    flow_t other;
+    xbar_flit_t flit;
+    int writes;
+    int missing;
+    int events;
+    flow  = flow_of(14);
+    other = flow_of(15);
+
+    // stored flits are counted at the abort, the rest of the packet changes nothing
+    send_open(flow, 2);
+    drain();
+    check_count("count before the abort", int'(u_dut.flow_count[flow]), 0);
+    abort(flow);
+    check_count("count after the abort", int'(u_dut.flow_count[flow]), 2);
+    writes = write_total;
+    events = count_flit_in + count_pkt_in + count_headless + count_missing_tail;
+    send_rest(flow, 3, 1'b1);
+    drain();
+    check_count("writes of the discarded rest", write_total - writes, 0);
+    check_count("events of the discarded rest",
+                count_flit_in + count_pkt_in + count_headless + count_missing_tail - events, 0);
+    check_count("count after the discarded rest", int'(u_dut.flow_count[flow]), 2);
+    send_packet(other, 2);
+    drain();
+    release_aborted(2, 1'b1, 1);
+    check_count("count after the release", int'(u_dut.flow_count[flow]), 0);
+    release_all();
+    check_no_reports();
+
+    // a flit held by a write stall is dropped, and a head behind it is kept
+    send_open(flow, 1);
+    drain();
+    stall_percent = 100;
+    repeat (2) @(negedge clk);
+    send(make_flit(flow, 1'b0, 1'b1));
+    fork
+      begin
+        send_packet(other, 2);
+        idle(0);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        abort(flow);
+        stall_percent = 0;
+      end
+    join
+    drain();
+    check_count("count after the abort with a held flit", int'(u_dut.flow_count[flow]), 1);
+    check_count("count of the packet behind it", int'(u_dut.flow_count[other]), 2);
+    release_aborted(1, 1'b0, 0);
+    release_all();
+    check_no_reports();
+
+    // the abort takes a body flit written in its cycle, and drops a stomp flit still owed
+    missing = count_missing_tail;
+    send_open(flow, 1);
+    fork
+      begin
+        flit = make_flit(flow, 1'b0, 1'b0);
+        expected_writes.push_back(stored(flit, flow));
+        send(flit);
+        idle(0);
+      end
+      begin
+        @(negedge clk);
+        while (!(ing_fbuf_write_valid_s1 && !ing_fbuf_write_s1.head)) @(negedge clk);
+        fbuf_ing_abort_valid = 1'b1;
+        fbuf_ing_abort_flow  = flow;
+        @(negedge clk);
+        fbuf_ing_abort_valid = 1'b0;
+      end
+    join
+    send_rest(flow, 1, 1'b1);
+    drain();
+    check_count("count after an abort with a write", int'(u_dut.flow_count[flow]), 2);
+    release_aborted(1, 1'b0, 1);
+
+    send_open(flow, 1);
+    drain();
+    stall_percent = 100;
+    repeat (2) @(negedge clk);
+    fork
+      begin
+        send_packet(other, 1);
+        idle(0);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        abort(flow);
+        stall_percent = 0;
+      end
+    join
+    drain();
+    check_count("missing tails of the stomp dropped by an abort", count_missing_tail - missing, 1);
+    check_count("count after the dropped stomp flit", int'(u_dut.flow_count[flow]), 1);
+    check_reports(ERR_MISSING_TAIL, flow);
+    release_aborted(1, 1'b0, 0);
+    release_all();
+
+    // a head after an aborted packet whose tail never came counts as a missing tail
+    send_open(flow, 1);
+    drain();
+    abort(flow);
+    send_rest(flow, 2, 1'b0);
+    send_packet(other, 1);
+    drain();
+    check_count("missing tails after an abort", count_missing_tail - missing, 2);
+    check_reports(ERR_MISSING_TAIL, flow);
+    release_aborted(1, 1'b0, 0);
+    release_all();
+
+    // one flow ending, draining and storing a tail in one cycle
+    send_packet(flow, 2);
+    send_open(flow, 1);
+    drain();
+    abort(flow);
+    flit = make_flit(flow, 1'b1, 1'b1);
+    expected_writes.push_back(stored(flit, flow));
+    send(flit);
+    @(negedge clk);
+    xbar_valid = 1'b0;
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : flow, len: len_t'(2), default: 1'b0};
+    fbuf_drain_end_valid = 1'b1;
+    fbuf_drain_end = '{flow : flow, len: len_t'(1)};
+    free_release = count_t'(3);
+    check_count("tail write with the packet and drain ends", int'(ing_guard_pkt_in_valid_s1), 1);
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    fbuf_drain_end_valid = 1'b0;
+    free_release = '0;
+    drain();
+    check_count("count after three updates in one cycle", int'(u_dut.flow_count[flow]), 1);
+    void'(stored_packets.pop_front());
+    void'(stored_packets.pop_front());
+    release_all();
+    check_count("count at the end of the abort test", int'(u_dut.flow_count[flow]), 0);
+  endtask
+
   initial begin
     clk = 1'b0;
     errors = 0;
@@ -744,6 +962,10 @@ module tb_ingress;
     xbar_flit = '0;
     fbuf_pkt_end_valid_s3 = 1'b0;
     fbuf_pkt_end_s3 = '0;
+    fbuf_ing_abort_valid = 1'b0;
+    fbuf_ing_abort_flow = '0;
+    fbuf_drain_end_valid = 1'b0;
+    fbuf_drain_end = '0;
     free_release = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -772,6 +994,8 @@ module tb_ingress;
     test_write_stall();
     $display("%0t: cap_exact", $time);
     test_cap_exact();
+    $display("%0t: abort", $time);
+    test_abort();
 
     check_count("flit_in events", count_flit_in, write_total);
     check_count("free entries at the end", int'(fbuf_free_count), BUF_FLITS);
