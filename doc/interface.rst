@@ -455,7 +455,7 @@ cycle each flit is stored, so the register should be written while no packet is 
    * - ingress parity error on a flit
      - the flit is stored with a poison mark and sent with ``stomp`` set; counted
        ``parity_error``, logged
-     - yes (the drain of the rest of the packet is not built, its remaining flits are sent)
+     - yes
    * - head for a flow whose xoff rule applies
      - head and packet discarded at intake, counted ``discard_xoff``, logged
      - yes
@@ -478,7 +478,7 @@ cycle each flit is stored, so the register should be written while no packet is 
      - yes (the scrub is not built)
    * - double-bit ECC error on a buffer read
      - the flit is sent with ``stomp`` set; counted ``ecc_uncorrectable``, logged
-     - partly: the stomp on the packet's last flit, the drain and the quarantine are not built
+     - partly: the quarantine is not built
    * - flowtab parity error
      - counted ``flowtab_parity``, logged
      - partly: quarantine not built
@@ -494,7 +494,7 @@ cycle each flit is stored, so the register should be written while no packet is 
      - yes
    * - stall timeout
      - packet stomped, rest drained
-     - no
+     - yes
    * - free plus queued flits not equal to ``BUF_FLITS``
      - fatal: STATUS.FATAL_ACCOUNTING set, logged, interrupt
      - yes

@@ -97,7 +97,7 @@ apart from the bitmaps, so the guard's accounting check compares independent boo
      - 1,024 x 288
      - address
      - ingress
-   * - flit link (next, next is tail, next valid, marks)
+   * - flit link (next, next is last, next valid, marks)
      - 1,024
      - address
      - ingress, when the next flit of the packet is written
@@ -112,13 +112,48 @@ apart from the bitmaps, so the guard's accounting check compares independent boo
    * - free bitmap and first-free index
      - 4 x 256
      - address
-     - allocation, free at read
+     - allocation, free at read and by the drain
 
 The packet queues change only on the scheduler's commands. An append and a pop of one flow in one
 cycle apply the append first, so a pop of an empty queue returns the appended packet. The read
-engine follows the flit links and knows that a flit is the tail one read ahead, because the tail
-mark is stored with the link that points to it. It waits when the next flit has not been written
-yet, which gives cut-through. A flit's entry is freed in the cycle of its read.
+engine follows the flit links and knows that a flit is the last one read ahead, because the mark
+is stored with the link that points to it. It waits when the next flit has not been written yet,
+which gives cut-through. A flit's entry is freed in the cycle of its read.
+
+A packet can end before its written tail. The link mark "next is last" is set for a tail and for a
+poisoned flit, and the ingress gives a packet with a poisoned head to the scheduler as a
+single-flit packet, so a poisoned flit is read as the last flit and the packet end is issued with
+its read. A double-bit error is decoded in s4, one cycle after the read. If the flit was not the
+last, the error is registered and the packet end is issued in the next cycle without a read, with
+``ecc_error`` set and the flits read as its length. The flit read right behind the bad one, if
+there is one, leaves with ``tail`` and ``stomp``, otherwise the bad flit does. An error on the last
+flit, or on the flit before a last flit read in the next cycle, is found after the packet end and
+only sets ``stomp``, so that packet is charged as usual.
+
+The read engine reports itself starved (``fbuf_guard_starved``) while it has read permission and
+waits for a flit that is not written. A stall stomp from the guard ends the packet with an added
+flit in the next cycle with read permission. The flit takes a read slot without a RAM read and has
+zero data, the packet's flow, ``tail`` and ``stomp``. Its packet end has ``added`` set and counts
+the added flit in its length, and the ingress and the guard take off one flit less.
+
+The flits of an ended packet that were not read are freed by the drain engine, without a RAM
+access and without link cycles. It starts at the first flit not read, handed over in the cycle of
+the end, follows the flit links on a second read port of the link array, frees one flit a cycle on
+a second port of the allocator and stops at the first flit with no link. In the cycle after its
+last free it reports the flow and the flits freed (``fbuf_drain_end``), and until then the freed
+flits are part of ``fbuf_guard_read_count``. One packet is drained at a time and one more can wait
+for the engine. While one waits, the read engine issues no read, so no other packet can end. A rest
+holds at most ``MAX_PKT_LEN`` - 1 flits, so the waiting packet starts, and the read engine resumes,
+within ``MAX_PKT_LEN`` - 1 cycles.
+
+If the ended packet is still open at the buffer, the buffer aborts it at intake in the cycle of the
+end (``fbuf_ing_abort_valid``). The ingress reports the flits stored so far as a stored packet, a
+body flit written in that cycle included, drops what stage 1 still holds of the packet (body flits
+and an owed stomp flit, not a head behind them) and discards the rest of the packet from the
+crossbar up to its tail. The flow count therefore takes the stored flits in the same cycle in which
+the packet end takes off the flits read, and the drain end takes off the rest later. Nothing of the
+packet is written after the abort, so the drain never waits for a write. The per-flow counts have a
+third write port for the drain end, and updates of one flow in one cycle are merged.
 
 Scheduler
 ---------
@@ -177,9 +212,17 @@ against their CRC-8, and a damaged one is dropped.
 Guard and registers
 -------------------
 
-The guard adds the packet length of every stored tail to a total and subtracts it at every tail
-read. It checks in every cycle that the free count plus that total plus the flits of the open
-packet, less the flits already read of the packet in service, equals ``BUF_FLITS``. Error reports
-from the units enter a 16-entry log in a fixed order, and an error that finds the log full sets the
-overflow flag. The registers answer APB4 with one wait state and count 20 events in 32-bit
+The guard adds the length of every stored or aborted packet to a total and subtracts the stored
+flits of every packet end and of every drain end. It checks in every cycle that the free count plus
+that total plus the flits of the open packet, less the buffer's read count (flits read of the
+packet in service and flits drained but not yet reported), equals ``BUF_FLITS``. Error reports from
+the units enter a 16-entry log in a fixed order, and an error that finds the log full sets the
+overflow flag.
+
+The stall watchdog counts the cycles in a row with ``fbuf_guard_starved``. When the count reaches
+STALL_LIMIT (0 turns the watchdog off), it pulses ``guard_fbuf_stall_stomp`` for one cycle and
+starts again. Cycles without read permission (no credit, a full window or a replay) are never
+counted. The timeout is counted (``stall_timeout``) and logged (type 9, the packet's flow and length)
+when the buffer's packet end with ``added`` set arrives, and that report enters the log after the
+buffer's own. The registers answer APB4 with one wait state and count 20 events in 32-bit
 counters.
