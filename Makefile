@@ -11,11 +11,11 @@ SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth long clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants coverage synth long clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 lint: lint-verilator lint-slang
 
@@ -51,6 +51,10 @@ test-verilator:
 
 elab:
 	$(ELAB_RUN) -f $(RTL_F)
+
+# line and branch coverage of the RTL in Verilator over the unit and regression lists
+coverage:
+	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage
 
 # runs too long for CI: the utilization sweep, the 2,000-round fairness run and a full-width RC wrap
 long:
