@@ -369,7 +369,10 @@ EC_i, round counter RC and active list EC_i mod q. Each flow is IDLE (no packet)
 one active list) or IN_SERVICE (its packet is being read). After reset RC is 0, every flow is IDLE
 and every flow counts as stale, so its first activation gets a fresh quantum.
 
-Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2.
+Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2, one
+cycle later for each cycle in which its buffer write, or the write of a flit ahead of it, is held
+back. A held write shows at the port as ``xbar_ready`` low while a packet is open, other than in the
+cycle after a missing tail.
 The scheduler selects a new packet in a cycle s when the buffer's read engine has no packet, or
 when it reads the tail of its packet in s. The tail of a packet is read 3 cycles before the tail
 leaves on the link, so a model can place every scheduler cycle from the link stream. In every
@@ -477,11 +480,13 @@ cycle each flit is stored, so the register should be written while no packet is 
      - corrected, counted ``ecc_corrected``, logged with the address
      - yes (the scrub is not built)
    * - double-bit ECC error on a buffer read
-     - the flit is sent with ``stomp`` set; counted ``ecc_uncorrectable``, logged
-     - partly: the quarantine is not built
+     - the flit is sent with ``stomp`` set; counted ``ecc_uncorrectable``, logged; the flow is
+       quarantined (FlowInit instead of the charge, held for software with CTRL.QUARANTINE_HOLD)
+     - yes
    * - flowtab parity error
-     - counted ``flowtab_parity``, logged
-     - partly: quarantine not built
+     - the flow gets a fresh quantum (a damaged phi is rewritten from the configured quantum);
+       counted ``flowtab_parity``, logged
+     - yes
    * - damaged acknowledge
      - dropped, counted ``ack_damaged``, logged
      - yes
@@ -563,7 +568,8 @@ Writes to read-only registers are ignored without error.
      - CTRL
      - RW
      - 0
-     - bit 0 QUARANTINE_HOLD, keeps quarantined flows for software
+     - bit 0 QUARANTINE_HOLD, keeps quarantined flows for software. Clearing the bit releases no
+       flow that is already held.
    * - 0x0008
      - STATUS
      - RO
@@ -627,7 +633,23 @@ Writes to read-only registers are ignored without error.
      - W1C
      - n/a
      - bit 0 clears the overflow flag; reads 0
-   * - 0x0100 + 4i
+   * - 0x0050
+     - QUARANTINE_FLOW
+     - RO
+     - 0
+     - bit 31 set while a flow is held, bits FLOW_W-1:0 the lowest-numbered held flow (0 when none
+       is held). A flow is shown from the second cycle after the end of its packet, and a read that
+       follows a release write no longer shows the released flow.
+   * - 0x0054
+     - QUARANTINE_RELEASE
+     - WO
+     - n/a
+     - writing a flow number releases that flow if it is held, and has no effect otherwise; a value
+       of ``NUM_FLOWS`` or more gets ``pslverr``; reads 0. The scheduler applies the release in the
+       second cycle after the cycle with ``pready`` high, or later while an activation and a charge
+       both enqueue a flow in each cycle, and several releases are applied in flow order, one every
+       two cycles. An arrival of the flow in the cycle in which its release is applied is taken
+       first, so the flow is enqueued.
      - COUNTER[i]
      - RO, write clears
      - 0
@@ -677,7 +699,7 @@ make the value out of range.
      - 16
      - replay
    * - 7
-     - discard_quarantine (packets)
+     - discard_quarantine (always 0, a held flow accepts arrivals)
      - 17
      - nak
    * - 8
