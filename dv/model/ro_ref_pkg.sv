@@ -479,6 +479,7 @@ package ro_ref_pkg;
     int nak_target;
     int nak_cycle;
     int nak_deadline;
+    int nak_lapse_until;
     int restart_target;
     int restart_until;
     int unsure_target;
@@ -661,6 +662,7 @@ package ro_ref_pkg;
       nak_target = 0;
       nak_cycle = NEVER;
       nak_deadline = NEVER;
+      nak_lapse_until = NEVER;
       restart_target = -1;
       restart_until = NEVER;
       unsure_target = -1;
@@ -1150,6 +1152,11 @@ package ro_ref_pkg;
       end else if (start && now <= restart_until && index == restart_target) begin
         restart_until = NEVER;
         explained = 1;
+      end else if (start && now <= nak_lapse_until && index >= nak_target && index <= acked_total)
+      begin
+        nak_lapse_until = NEVER;
+        explained = 1;
+        note(1, $sformatf("replay from seq %0d cut short by an acknowledge", flit.seq));
       end
 
       // otherwise a NAK of n that the port took as a replay, or the timer
@@ -1589,9 +1596,11 @@ package ro_ref_pkg;
       credit_run = credit_view(now) > 0 ? credit_run + 1 : 0;
 
       // a NAK answered by the first replayed flit within REPLAY_START_LIMIT cycles with credits
+      // an acknowledge of every flit ends the replay, but copies already read still leave
       if (nak_waiting) begin
         if (acked_total >= sent_total) begin
           nak_waiting = 0;
+          nak_lapse_until = now + REPLAY_START_LIMIT;
         end else if (credit_view(now) <= 0) begin
           nak_deadline++;
         end else if (now >= nak_deadline) begin
