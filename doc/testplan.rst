@@ -78,7 +78,8 @@ Tests
    * - ``random_errors``
      - the random load with long credit stalls, a small cap, a lowered ``MAX_PKT_LEN``, parity
        errors, head-less runs and a crossbar that ignores xoff at times
-     - passes
+     - fails in the reference model, which still expects the rest of a poisoned packet (known
+       issue)
    * - ``credit_zero``
      - a packet that brings C to exactly 0 moves the flow to the next round, one flit less keeps
        it in the round
@@ -115,7 +116,7 @@ Tests
      - passes
    * - ``parity``
      - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
-     - passes
+     - fails in the reference model, as ``random_errors`` (known issue)
    * - ``headless``
      - head-less runs at an idle port and after a reset in mid-packet, one log entry per run
      - passes
@@ -156,7 +157,7 @@ Tests
      - passes
    * - ``replay_nak``
      - four link flits damaged under full load, one NAK and one replay each, recovery measured
-     - fails in the reference model (known issue)
+     - passes
    * - ``replay_lost_ack``
      - every ACK lost for 1, 20, 60 and 120 cycles under full load, recovery measured
      - passes
@@ -165,30 +166,30 @@ Tests
      - passes
    * - ``replay_timeout``
      - the last ACK of a transfer lost, the timer replays after 256 and after 100 cycles, log
-     - fails in the reference model (known issue)
+     - passes
    * - ``replay_nak_during``
      - a replayed flit damaged and its NAK taken while the replay waits for credits
-     - fails in the reference model (known issue)
+     - passes
    * - ``replay_window_full``
      - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent
-     - fails in the reference model (known issue)
+     - passes
    * - ``replay_credits``
      - credits withheld during a replay for longer than the replay timeout, no timer replay
-     - fails in the reference model (known issue)
+     - passes
    * - ``random_link``
      - the random load with damaged link flits (1 to 8 per 1,000), lost and damaged acknowledges
        and the ACK repeat on or off
-     - fails in the reference model (known issue)
+     - passes
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
        interrupt and log
-     - passes
+     - passes (11 to 13 of 15 or 16 faults corrected, 5 or 6 of 9 to 11 at the proof size)
    * - ``ecc_double``
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
-     - not built (known issue)
+     - passes
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go
@@ -197,17 +198,17 @@ Tests
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
        next packet is intact
-     - not built (known issue)
+     - passes
    * - ``stall_timeout``
      - the crossbar stops mid-packet with ``STALL_LIMIT`` at 40: the added flit, the discarded
        rest, counter, log, interrupt and the flow's count; then the link held for credits for
        800 cycles fires nothing
-     - not built (known issue)
+     - passes (the added flit leaves 41 to 43 cycles after the previous flit)
    * - ``nak_limit``
      - every copy of one flit damaged with ``NAK_LIMIT`` at 2: the flit is sent three times, the
        link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and the log; a reset brings the
        link back
-     - not built (known issue)
+     - passes
    * - ``scrub``
      - ``SCRUB_INTERVAL`` at 2 and single-bit faults in a full buffer behind a held link:
        ``ecc_corrected`` grows before the packets leave, nothing lost
@@ -215,7 +216,7 @@ Tests
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
-     - not built (known issue)
+     - passes
 
 Measured results
 ----------------
@@ -266,8 +267,9 @@ After a link event the test waits for full rate, which is 32 accepted new flits 
 cycles under a load of 8 flows with 1- to 3-flit packets. The time from the event to the first
 of those flits is printed as ``MEASURE recovery <cycles> event <name>`` and must be at most 200
 cycles. The event is the damaged flit for ``nak``, the end of the outage for ``lost_ack`` and
-``damaged_ack``, the first replayed flit for ``timeout`` and ``window_full``, and the return of
-credits for ``nak_during_replay`` and ``credits``. At the proof size four credits cannot carry
+``damaged_ack``, the first replayed flit for ``timeout`` and ``window_full``, the return of
+credits for ``nak_during_replay`` and ``credits``, the first stomped flit for ``ecc_double`` and
+the watchdog flit for ``stall_timeout``. At the proof size four credits cannot carry
 full rate, so a run there needs only 32 accepted new flits and the limit is not applied.
 
 .. list-table::
@@ -297,11 +299,19 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
    * - ``credits``
      - 44 to 45
      - 20
+   * - ``ecc_double``
+     - 0 to 3
+     - 14 to 16
+   * - ``stall_timeout`` (16-flit packet cut after 4 flits)
+     - 0 to 20
+     - 19 to 24
 
-The figures were taken with the reference model switched off, because it does not follow replays
-yet. The replay timer started the replay 260 cycles after the last accepted acknowledge with
-``REPLAY_TIMEOUT`` at 256, and 104 to 105 cycles after it at 100, within the 10 cycles that the
-test allows for the start and the read pipeline. With the window full, all 64 flits were resent.
+The ``recovery`` test runs the ``nak``, ``lost_ack``, ``damaged_ack`` (60 cycles), ``ecc_double``
+and ``stall_timeout`` events in one simulation. The ``ecc_double`` and ``stall_timeout`` figures
+come from it and from ``ecc_double`` over seeds 1 to 4. The replay timer started the replay 260
+cycles after the last accepted acknowledge with ``REPLAY_TIMEOUT`` at 256, and 104 to 105 cycles
+after it at 100, within the 10 cycles that the test allows for the start and the read pipeline.
+With the window full, all 64 flits were resent.
 
 Utilization
 ~~~~~~~~~~~

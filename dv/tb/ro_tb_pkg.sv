@@ -30,9 +30,8 @@ package ro_tb_pkg;
   localparam logic [15:0] RegErrlogCtrl = 16'h0048;
   localparam logic [15:0] RegCounterBase = 16'h0100;
   localparam logic [15:0] RegQuantumBase = 16'h1000;
-  // the specification gives these two no offset yet
-  localparam logic [15:0] RegQuarantineFlow = 16'h0038;
-  localparam logic [15:0] RegQuarantineRelease = 16'h003C;
+  localparam logic [15:0] RegQuarantineFlow = 16'h0050;
+  localparam logic [15:0] RegQuarantineRelease = 16'h0054;
   localparam logic [31:0] IdValue = 32'h524F_0100;
 
   // counter indices, in the order of tm_events_t

@@ -2927,11 +2927,10 @@ module ro_tm_tb;
       @(posedge clk);
       wait_cycles(200);
       if (expect_queue[flow].size() == 0) tb_error("no packet of the quarantined flow was held");
-      reg_read(RegQuarantineFlow, reg_value);
-      if (reg_value[FLOW_W-1:0] != flow_t'(flow))
-        tb_error($sformatf("QUARANTINE_FLOW reads %08h, flow %0d is held", reg_value, flow));
+      reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");
       held_flow = NoPacket;
       reg_write(RegQuarantineRelease, word(flow));
+      reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
       wait_drain();
     end
     read_counter(CntEccUncorrectable, value);
@@ -2946,7 +2945,6 @@ module ro_tm_tb;
 
   task automatic test_poison();
     tb_packet packet;
-    poison_exact = 1'b1;
     reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
 
     // whole packets stored behind a held link, the flits after the poisoned one are freed
@@ -3233,7 +3231,7 @@ module ro_tm_tb;
                                    "recovery"});
     xbar_pause_serial = -1;
     xbar_pause_index = 0;
-    poison_exact = 1'b0;
+    poison_exact = 1'b1;
     ecc_ends_allowed = 0;
     ecc_ends_seen = 0;
     ecc_end_next = 1'b0;
