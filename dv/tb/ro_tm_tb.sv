@@ -43,6 +43,7 @@ module ro_tm_tb;
   localparam longint StallEarliest = longint'(StallLimitTest) - longint'(StallSlack);
   localparam longint StallLatest = longint'(StallLimitTest) + longint'(StallSlack);
   localparam int RamBitW = $clog2(RamWordW);
+  localparam longint IntakeCutWindow = 8;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -628,6 +629,11 @@ module ro_tm_tb;
     if (fault_event != "") begin
       mark_event(fault_event);
       fault_event = "";
+    end
+    // the port may have cut the intake a few cycles before the end reached the link
+    if (link_expect.arrival.size() > 0 && link_expect.arrival[$] + IntakeCutWindow > cycle) begin
+      count_known[CntFlitIn] = 1'b0;
+      count_known[CntPktIn]  = 1'b0;
     end
     if (intake_expect != link_expect || !intake_open || intake_drop) return;
     intake_drop = 1'b1;
