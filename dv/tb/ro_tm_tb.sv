@@ -686,6 +686,9 @@ module ro_tm_tb;
         mark_event(fault_event);
         fault_event = "";
       end
+      $display("%0d double-bit stomp on flit %0d of %0d, flow %0d packet %0d, %s", cycle,
+               link_index, link_expect.data.size(), flow, link_expect.serial,
+               link_flit.tail ? "ends the packet" : "the next flit ends it");
       if (link_flit.tail) close_early();
       else ecc_end_next = 1'b1;
       return 1'b1;
