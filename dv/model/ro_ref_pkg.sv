@@ -26,6 +26,11 @@ package ro_ref_pkg;
   localparam int COPY_RELEASE_LAG = 10;
   // the timer restarts no earlier than this many cycles before the last replayed flit leaves
   localparam int REPLAY_READ_LEAD = 4;
+  // a flit transferred this close to the read that ends its packet may or may not be stored
+  localparam int ABORT_DOUBT = 3;
+  localparam int STALL_SLACK = 8;
+  // one rest drains at a time and one more waits, each up to MAX_PKT_LEN - 1 flits
+  localparam int DRAIN_LATEST = 2 * MAX_PKT_LEN + 4;
   localparam int CRC_MSG_W = DATA_W + FLOW_W + 3 + SEQ_W;
   localparam int ACK_MSG_W = 1 + SEQ_W;
   localparam logic [31:0] ID_VALUE = 32'h524F_0100;
@@ -93,12 +98,24 @@ package ro_ref_pkg;
   localparam logic [15:0] REG_ERRLOG_ENTRY = 16'h0040;
   localparam logic [15:0] REG_ERRLOG_POP = 16'h0044;
   localparam logic [15:0] REG_ERRLOG_CTRL = 16'h0048;
+  localparam logic [15:0] REG_QUARANTINE_FLOW = 16'h0050;
+  localparam logic [15:0] REG_QUARANTINE_RELEASE = 16'h0054;
   localparam int COUNTER_BASE = 'h0100;
   localparam int QUANTUM_BASE = 'h1000;
 
   // irq bits that follow from port events alone
   localparam logic [NUM_IRQ-1:0] IRQ_PREDICTED = NUM_IRQ'(
-      (1 << IRQ_INGRESS) | (1 << IRQ_STALL) | (1 << IRQ_LINK) | (1 << IRQ_FATAL));
+      (1 << IRQ_ECC_UNCORRECTABLE) | (1 << IRQ_INGRESS) | (1 << IRQ_STALL) | (1 << IRQ_LINK) |
+      (1 << IRQ_FATAL));
+
+  // how the scheduler takes the end of a packet
+  typedef enum int {
+    END_CHARGE,
+    END_FRESH,
+    END_FRESH_LATE,
+    END_CHARGE_OR_FRESH,
+    END_FRESH_NOW_OR_NEXT
+  } end_kind_e;
 
   typedef struct {
     logic [DATA_W-1:0] data;
@@ -108,8 +125,25 @@ package ro_ref_pkg;
     bit added;
     bit parity_error;
     bit cut;
+    bit ends;
     int xfer_cycle;
   } ref_flit_t;
+
+  typedef struct {
+    int early;
+    int late;
+    int flits;
+  } free_event_t;
+
+  typedef struct {
+    int cycle;
+    int flow;
+  } release_t;
+
+  typedef struct {
+    int cycle;
+    logic [31:0] value;
+  } held_read_t;
 
   typedef struct {
     int cycle;
@@ -171,6 +205,9 @@ package ro_ref_pkg;
     bit timed;
     bit uncertain;
     int sent;
+    int link_end;
+    bit added_end;
+    int last_link_cycle;
     ref_flit_t flits[$];
 
     function new(int packet_id, int packet_flow, int transfer_cycle);
@@ -184,6 +221,14 @@ package ro_ref_pkg;
       this.timed = 0;
       this.uncertain = 0;
       this.sent = 0;
+      this.link_end = -1;
+      this.added_end = 0;
+      this.last_link_cycle = NEVER;
+    endfunction
+
+    // flits expected on the link, up to a poisoned flit
+    function int link_flits();
+      return link_end >= 0 ? link_end + 1 : flits.size();
     endfunction
 
     function string describe();
@@ -215,6 +260,16 @@ package ro_ref_pkg;
     bit hold_round;
     string origin;
 
+    // quarantine
+    int held_since[int];
+    int release_due[int];
+    int last_release;
+    ro_ref_packet late_end[int];
+    bit charge_override;
+    bit skip_end;
+    bit activated;
+    bit requeued;
+
     function new();
       hold_round = 1;
       origin = "base";
@@ -235,6 +290,14 @@ package ro_ref_pkg;
       active = null;
       selected.delete();
       select_cycle.delete();
+      held_since.delete();
+      release_due.delete();
+      late_end.delete();
+      charge_override = 0;
+      skip_end = 0;
+      last_release = NEVER;
+      activated = 0;
+      requeued = 0;
     endfunction
 
     function ro_ref_sched copy();
@@ -252,12 +315,18 @@ package ro_ref_pkg;
       other.select_cycle = select_cycle;
       other.hold_round = hold_round;
       other.origin = origin;
+      other.held_since = held_since;
+      other.release_due = release_due;
+      other.last_release = last_release;
+      other.late_end = late_end;
       return other;
     endfunction
 
     function bit same_as(ro_ref_sched other);
       if (round != other.round || active != other.active) return 0;
       if (selected.size() != other.selected.size()) return 0;
+      if (late_end.num() != 0 || other.late_end.num() != 0) return 0;
+      if (held_since != other.held_since || release_due != other.release_due) return 0;
       for (int k = 0; k < NUM_LISTS; k++) begin
         if (lists[k].size() != other.lists[k].size()) return 0;
         for (int n = 0; n < lists[k].size(); n++) if (lists[k][n] != other.lists[k][n]) return 0;
@@ -284,6 +353,7 @@ package ro_ref_pkg;
       int f = packet.flow;
       backlog[f].push_back(packet);
       if (state[f] != FLOW_IDLE) return;
+      activated = 1;
       phi[f] = quantum;
       if (is_fresh(f)) begin
         credit[f]   = quantum;
@@ -312,10 +382,69 @@ package ro_ref_pkg;
       if (backlog[f].size() != 0) begin
         lists[list_of(f)].push_back(f);
         state[f] = FLOW_QUEUED;
+        requeued = 1;
       end else begin
         state[f] = FLOW_IDLE;
       end
       active = null;
+    endfunction
+
+    // end after a double-bit error: a fresh quantum instead of the charge, or the hold
+    function void refresh(bit hold, int cycle);
+      int f = active.flow;
+      credit[f] = phi[f];
+      eligible[f] = round;
+      stale[f] = 0;
+      if (hold) begin
+        state[f] = FLOW_QUARANTINED;
+        held_since[f] = cycle;
+      end else if (backlog[f].size() != 0) begin
+        lists[list_of(f)].push_back(f);
+        state[f] = FLOW_QUEUED;
+        requeued = 1;
+      end else begin
+        state[f] = FLOW_IDLE;
+      end
+      active = null;
+    endfunction
+
+    function void request_release(int flow, int cycle);
+      if (state[flow] == FLOW_QUARANTINED && !release_due.exists(flow))
+        release_due[flow] = cycle + 2;
+    endfunction
+
+    // one release every two cycles, lowest flow first, while a list port is free
+    function void apply_release(int cycle);
+      int f;
+      if (release_due.num() == 0 || cycle < last_release + 2 || activated && requeued) return;
+      void'(release_due.first(f));
+      if (release_due[f] > cycle) return;
+      release_due.delete(f);
+      held_since.delete(f);
+      last_release = cycle;
+      if (state[f] != FLOW_QUARANTINED) return;
+      if (backlog[f].size() != 0) begin
+        credit[f] = phi[f];
+        eligible[f] = round;
+        stale[f] = 0;
+        lists[list_of(f)].push_back(f);
+        state[f] = FLOW_QUEUED;
+      end else begin
+        state[f] = FLOW_IDLE;
+        stale[f] = 1;
+        credit[f] = 0;
+        eligible[f] = 0;
+      end
+    endfunction
+
+    // QUARANTINE_FLOW as read in the given cycle
+    function logic [31:0] held_value(int cycle, int released[int]);
+      foreach (held_since[f]) begin
+        if (held_since[f] + 2 > cycle) continue;
+        if (released.exists(f) && released[f] < cycle && released[f] >= held_since[f]) continue;
+        return {1'b1, 31'(f)};
+      end
+      return '0;
     endfunction
 
     // step 3
@@ -452,11 +581,29 @@ package ro_ref_pkg;
     int discarded_packets;
     int uncertain_admissions;
 
+    // early ends
+    bit fault_injection;
+    ro_ref_packet damaged_packet;
+    int damaged_index;
+    string damaged_text;
+    ro_ref_packet last_damaged;
+    int last_damaged_index;
+    free_event_t free_events[$];
+    int freed_settled;
+    int xoff_doubt[int];
+    int last_ready_low;
+    int starve_run;
+    int starve_reported;
+    int poison_ends;
+    int ecc_ends;
+    int stall_ends;
+
     // scheduler
     ro_ref_sched branches[$];
     int sched_next;
     ro_ref_packet charges[int];
     int charge_flits[int];
+    end_kind_e charge_kind[int];
     bit hold_round;
     int branch_splits;
 
@@ -519,6 +666,11 @@ package ro_ref_pkg;
     quantum_write_t quantum_writes[NUM_FLOWS][$];
     int cap_write_cycle;
     int irq_write_cycle;
+    quantum_write_t hold_writes[$];
+    release_t release_writes[$];
+    int released_at[int];
+    held_read_t held_reads[$];
+    int held_checks;
 
     // counters and interrupt status
     int counter_low[NUM_COUNTERS];
@@ -586,6 +738,11 @@ package ro_ref_pkg;
       timer_replays = 0;
       counter_compares = 0;
       counter_skips = 0;
+      fault_injection = 0;
+      poison_ends = 0;
+      ecc_ends = 0;
+      stall_ends = 0;
+      held_checks = 0;
       reset_cycle = NEVER;
       in_reset = 0;
       reset_hold = 0;
@@ -601,6 +758,13 @@ package ro_ref_pkg;
     function void set_round_hold(bit hold);
       hold_round = hold;
       foreach (branches[b]) branches[b].hold_round = hold;
+    endfunction
+
+    // Buffer faults that the model cannot see may end packets early. With this mode an end
+    // that no intake rule explains is taken as a double-bit end if it follows that rule.
+    function void set_fault_injection(bit enable);
+      fault_injection = enable;
+      note(1, $sformatf("fault injection %s", enable ? "on" : "off"));
     endfunction
 
     function int unsigned error_count();
@@ -646,6 +810,19 @@ package ro_ref_pkg;
       sched_next = now + 1;
       charges.delete();
       charge_flits.delete();
+      charge_kind.delete();
+      damaged_packet = null;
+      last_damaged   = null;
+      free_events.delete();
+      freed_settled = 0;
+      xoff_doubt.delete();
+      last_ready_low = NEVER;
+      starve_run = 0;
+      starve_reported = NEVER;
+      hold_writes.delete();
+      release_writes.delete();
+      released_at.delete();
+      held_reads.delete();
       link_packet = null;
       seq_offset = 0;
       credits = LINK_CREDITS;
@@ -737,6 +914,7 @@ package ro_ref_pkg;
       end
 
       util_counted = utilization_cycle();
+      if (s.xbar_valid && !s.xbar_ready) last_ready_low = now;
       check_ready(s);
       if (s.apb_done) observe_apb(s);
       if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
@@ -744,6 +922,7 @@ package ro_ref_pkg;
       link_history[now] = link_total;
       observe_returns(s);
       follow_replay();
+      follow_stall();
       decide_nospace();
       start_backlog();
       while (sched_next <= now - TAIL_READ_LEAD) begin
@@ -822,6 +1001,7 @@ package ro_ref_pkg;
       stored.added = 0;
       stored.parity_error = 0;
       stored.cut = 0;
+      stored.ends = 0;
       stored.xfer_cycle = now;
 
       if (flit.head) begin
@@ -837,6 +1017,7 @@ package ro_ref_pkg;
           closing.added = 1;
           closing.parity_error = 0;
           closing.cut = 0;
+          closing.ends = 0;
           closing.xfer_cycle = now;
           note(1, $sformatf("missing tail closes %s", open_packet.describe()));
           count_event(CNT_MISSING_TAIL, now);
@@ -886,6 +1067,7 @@ package ro_ref_pkg;
       if (parity_bad(flit)) begin
         stored.stomp = 1;
         stored.parity_error = 1;
+        stored.ends = open_packet.link_end < 0;
         note(1, $sformatf("parity error on flit %0d of %s", packet_flits, open_packet.describe()));
       end
       if (!flit.tail && packet_flits >= max_pkt_len) begin
@@ -921,6 +1103,10 @@ package ro_ref_pkg;
 
     function void store_flit(ro_ref_packet packet, ref_flit_t flit);
       packet.flits.push_back(flit);
+      if (flit.ends) begin
+        packet.link_end = packet.flits.size() - 1;
+        poison_ends++;
+      end
       if (flit.tail) begin
         packet.complete = 1;
         if (packet == open_packet) open_packet = null;
@@ -954,6 +1140,7 @@ package ro_ref_pkg;
 
       // a write held back by the read bank needs every free entry in that bank
       if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2 &&
+          !open_packet.started && open_packet.link_end < 0 &&
           (BUF_FLITS - used > BANK_DEPTH + HELD_WRITE_SLACK ||
            ready_low_run > BANK_DEPTH + HELD_WRITE_SLACK))
         fail($sformatf(
@@ -978,7 +1165,7 @@ package ro_ref_pkg;
         int t = packet.head_cycle;
         int free_low = BUF_FLITS - int'(used - reads_until(t - 3));
         int free = BUF_FLITS - int'(used - reads_until(t - 1));
-        int free_high = BUF_FLITS - int'(used - reads_until(t + 1));
+        int free_high = BUF_FLITS - int'(used - reads_until(t + 1, 1));
         bit doubtful = free_low < MAX_PKT_LEN && free_high >= MAX_PKT_LEN;
 
         if (doubtful) begin
@@ -1016,14 +1203,24 @@ package ro_ref_pkg;
       end
     endfunction
 
-    function int reads_until(int cycle);
+    // entries freed up to a cycle: link reads, and drained rests taken at their latest or
+    // earliest free
+    function int reads_until(int cycle, bit early = 0);
       int link_cycle = cycle + TAIL_READ_LEAD;
       int oldest;
-      if (link_cycle >= now) return link_total;
-      if (link_history.exists(link_cycle)) return link_history[link_cycle];
-      if (link_history.num() == 0) return link_total;
-      void'(link_history.first(oldest));
-      return link_history[oldest];
+      int reads;
+      if (link_cycle >= now) reads = link_total;
+      else if (link_history.exists(link_cycle)) reads = link_history[link_cycle];
+      else if (link_history.num() == 0) reads = link_total;
+      else begin
+        void'(link_history.first(oldest));
+        reads = link_history[oldest];
+      end
+      reads += freed_settled;
+      foreach (free_events[k])
+      if ((early ? free_events[k].early : free_events[k].late) <= cycle)
+        reads += free_events[k].flits;
+      return reads;
     endfunction
 
     // link
@@ -1108,6 +1305,7 @@ package ro_ref_pkg;
       if (flit != first) begin
         if (flit.crc == ~first.crc && flit.seq == first.seq) begin
           damaged_copies++;
+          count_event(CNT_ECC_UNCORRECTABLE, now);
           note(1, $sformatf(
                "copy of seq %0d resent with its crc inverted, %0d other bits differ",
                flit.seq,
@@ -1213,6 +1411,7 @@ package ro_ref_pkg;
     function void check_new_flit(link_flit_t flit);
       ref_flit_t expected;
       int flow = int'(flit.flow);
+      bit early;
 
       if (sent_total - acked_total >= REPLAY_DEPTH)
         fail($sformatf("flit sent with %0d flits unacknowledged", sent_total - acked_total));
@@ -1235,9 +1434,10 @@ package ro_ref_pkg;
 
       // packet framing
       if (flit.head) begin
+        settle_damaged_flit(0);
         if (link_packet != null) begin
           fail($sformatf("head of flow %0d before the tail of %s", flow, link_packet.describe()));
-          end_link_packet(link_packet, 0);
+          end_link_packet(link_packet, 0, END_CHARGE);
         end
         link_packet = match_head(flow);
         if (link_packet == null) return;
@@ -1245,42 +1445,83 @@ package ro_ref_pkg;
         fail($sformatf("flit of flow %0d outside a packet", flow));
         return;
       end
+      if (flow != link_packet.flow)
+        fail($sformatf("flow %0d on flit %0d of %s", flow, link_packet.sent, link_packet.describe()
+             ));
+
+      // the watchdog's added flit
+      if (link_packet.sent >= link_packet.link_flits() || !same_content(
+              flit, link_packet.flits[link_packet.sent]
+          )) begin
+        if (stall_flit(link_packet, flit)) begin
+          settle_damaged_flit(0);
+          take_stall_end(link_packet);
+          return;
+        end
+      end
 
       // flit content
-      if (link_packet.sent >= link_packet.flits.size()) begin
+      if (link_packet.sent >= link_packet.link_flits()) begin
         fail($sformatf(
              "flit %0d of %s sent before it arrived or beyond its end",
              link_packet.sent,
              link_packet.describe()
              ));
         link_packet.sent++;
-        if (flit.tail) end_link_packet(link_packet, 1);
+        link_packet.last_link_cycle = now;
+        if (flit.tail) end_link_packet(link_packet, 1, END_CHARGE);
         return;
       end
       expected = link_packet.flits[link_packet.sent];
-      if (flow != link_packet.flow)
-        fail($sformatf("flow %0d on flit %0d of %s", flow, link_packet.sent, link_packet.describe()
-             ));
-      if (flit.head != expected.head || flit.tail != expected.tail || flit.stomp != expected.stomp)
-        fail($sformatf(
-             "flit %0d of %s: head/tail/stomp %0d%0d%0d, expected %0d%0d%0d",
-             link_packet.sent,
-             link_packet.describe(),
-             flit.head,
-             flit.tail,
-             flit.stomp,
-             expected.head,
-             expected.tail,
-             expected.stomp
-             ));
-      if (flit.data != expected.data)
-        fail($sformatf(
-             "flit %0d of %s: data %h, expected %h",
-             link_packet.sent,
-             link_packet.describe(),
-             flit.data,
-             expected.data
-             ));
+      early = flit.tail && flit.stomp && !(link_tail(expected) && expected.stomp);
+      settle_damaged_flit(early);
+      if (early) begin
+        take_double_bit_end(link_packet, flit, expected);
+        return;
+      end
+      if (flit.head != expected.head || flit.tail != link_tail(
+              expected
+          ) || flit.stomp != expected.stomp) begin
+        if (fault_injection && flit.stomp && !flit.tail && !expected.stomp) begin
+          damaged_packet = link_packet;
+          damaged_index = link_packet.sent;
+          damaged_text =
+              $sformatf("flit %0d of %s carries stomp", link_packet.sent, link_packet.describe());
+        end else begin
+          fail($sformatf(
+               "flit %0d of %s: head/tail/stomp %0d%0d%0d, expected %0d%0d%0d",
+               link_packet.sent,
+               link_packet.describe(),
+               flit.head,
+               flit.tail,
+               flit.stomp,
+               expected.head,
+               link_tail(
+                   expected
+               ),
+               expected.stomp
+               ));
+        end
+      end
+      if (flit.data != expected.data) begin
+        string text = $sformatf(
+            "flit %0d of %s: data %h, expected %h",
+            link_packet.sent,
+            link_packet.describe(),
+            flit.data,
+            expected.data
+        );
+        // a double-bit flit may leave damaged when the packet ends with the flit behind it
+        if (fault_injection && !link_tail(expected)) begin
+          damaged_packet = link_packet;
+          damaged_index  = link_packet.sent;
+          damaged_text   = text;
+        end else if (fault_injection && flit.stomp) begin
+          note(1, $sformatf("damaged last flit accepted: %s", text));
+        end else begin
+          fail(text);
+        end
+      end
       if (!expected.added && now < expected.xfer_cycle + CUT_THROUGH_MIN)
         fail($sformatf(
              "flit %0d of %s left at %0d, transferred at %0d",
@@ -1289,12 +1530,175 @@ package ro_ref_pkg;
              now,
              expected.xfer_cycle
              ));
-      if (unsent_by_cycle.exists(expected.xfer_cycle)) begin
-        unsent_by_cycle[expected.xfer_cycle]--;
-        if (unsent_by_cycle[expected.xfer_cycle] <= 0) unsent_by_cycle.delete(expected.xfer_cycle);
-      end
+      forget_unsent(expected.xfer_cycle);
       link_packet.sent++;
-      if (flit.tail) end_link_packet(link_packet, 1);
+      link_packet.last_link_cycle = now;
+      if (flit.tail) end_link_packet(link_packet, 1, END_CHARGE);
+    endfunction
+
+    function bit link_tail(ref_flit_t flit);
+      return flit.tail || flit.ends;
+    endfunction
+
+    function bit same_content(link_flit_t flit, ref_flit_t expected);
+      return flit.data == expected.data && flit.head == expected.head &&
+          flit.tail == link_tail(expected) && flit.stomp == expected.stomp;
+    endfunction
+
+    function void forget_unsent(int cycle);
+      if (!unsent_by_cycle.exists(cycle)) return;
+      unsent_by_cycle[cycle]--;
+      if (unsent_by_cycle[cycle] <= 0) unsent_by_cycle.delete(cycle);
+    endfunction
+
+    // A damaged flit is accepted only when its packet ends with the next flit.
+    function void settle_damaged_flit(bit ends_here);
+      last_damaged = null;
+      if (damaged_packet == null) return;
+      if (ends_here && damaged_packet == link_packet && damaged_index == link_packet.sent - 1) begin
+        last_damaged = damaged_packet;
+        last_damaged_index = damaged_index;
+      end else begin
+        fail(damaged_text);
+      end
+      damaged_packet = null;
+    endfunction
+
+    // A flit of zero data with tail and stomp in place of a flit that had not arrived.
+    function bit stall_flit(ro_ref_packet packet, link_flit_t flit);
+      bit missing;
+      if (flit.head || !flit.tail || !flit.stomp || flit.data != '0) return 0;
+      missing = packet.sent >= packet.flits.size() ||
+          packet.flits[packet.sent].xfer_cycle > now - CUT_THROUGH_MIN - 1;
+      if (!missing || packet.link_end >= 0 && packet.sent > packet.link_end) return 0;
+      if (stall_limit == 0) begin
+        fail($sformatf("stall stomp on %s with the watchdog off", packet.describe()));
+      end else if (now - packet.last_link_cycle < int'(stall_limit)) begin
+        fail($sformatf(
+             "stall stomp on %s %0d cycles after its previous flit, STALL_LIMIT %0d",
+             packet.describe(),
+             now - packet.last_link_cycle,
+             stall_limit
+             ));
+      end
+      return 1;
+    endfunction
+
+    function void take_stall_end(ro_ref_packet packet);
+      free_event_t unread;
+      stall_ends++;
+      note(1, $sformatf(
+           "stall stomp ends %s after %0d flits, %0d cycles after its previous flit",
+           packet.describe(),
+           packet.sent,
+           now - packet.last_link_cycle
+           ));
+      count_event(CNT_STALL_TIMEOUT, now - TAIL_READ_LEAD);
+      // the added flit takes a read slot but frees no entry
+      unread.early = now - TAIL_READ_LEAD;
+      unread.late  = now - TAIL_READ_LEAD;
+      unread.flits = -1;
+      free_events.push_back(unread);
+      packet.added_end = 1;
+      packet.sent++;
+      packet.last_link_cycle = now;
+      end_link_packet(packet, 1, END_CHARGE);
+    endfunction
+
+    // An early end that no intake rule explains: a double-bit error on flit k ends the packet
+    // with flit k or with flit k+1. A damaged flit before this one, or this flit's own damaged
+    // data, tells which.
+    function void take_double_bit_end(ro_ref_packet packet, link_flit_t flit, ref_flit_t expected);
+      int last = packet.sent;
+      bit self_damaged = flit.data != expected.data;
+      bit before_damaged = last_damaged == packet && last_damaged_index == last - 1;
+      end_kind_e kind;
+
+      if (!fault_injection) begin
+        fail($sformatf(
+             "flit %0d of %s ends it with tail and stomp, no intake rule explains it",
+             last,
+             packet.describe()
+             ));
+      end
+      if (link_tail(expected)) kind = self_damaged ? END_CHARGE : END_CHARGE_OR_FRESH;
+      else if (self_damaged || last == 0) kind = END_FRESH_LATE;
+      else if (before_damaged) kind = END_FRESH;
+      else kind = END_FRESH_NOW_OR_NEXT;
+      ecc_ends++;
+      count_event(CNT_ECC_UNCORRECTABLE, now - TAIL_READ_LEAD);
+      note(1, $sformatf(
+           "double-bit end of %s at flit %0d of %0d (%s)",
+           packet.describe(),
+           last,
+           packet.link_flits(),
+           kind.name()
+           ));
+      forget_unsent(expected.xfer_cycle);
+      packet.link_end = last;
+      packet.sent++;
+      packet.last_link_cycle = now;
+      end_link_packet(packet, 1, kind);
+    endfunction
+
+    // The flits of an ended packet that did not leave are freed. A packet still open at intake
+    // keeps the flits stored before the read of its end, and its later flits are discarded.
+    function void release_rest(ro_ref_packet packet, int read_cycle);
+      int real_sent = packet.sent - packet.added_end;
+      int kept = 0;
+      bit tail_booked = 0;
+      bit tail_kept = 0;
+      free_event_t drained;
+
+      for (int k = real_sent; k < packet.flits.size(); k++) begin
+        ref_flit_t flit = packet.flits[k];
+        bit sure = flit.xfer_cycle <= read_cycle - ABORT_DOUBT && last_ready_low < flit.xfer_cycle;
+        bit gone = flit.xfer_cycle > read_cycle + 1;
+        if (flit.tail) tail_booked = 1;
+        if (sure) begin
+          kept++;
+          if (flit.tail) tail_kept = 1;
+          forget_unsent(flit.xfer_cycle);
+        end else begin
+          unbook_flit(flit, gone);
+          if (!gone) kept++;
+        end
+      end
+      xoff_doubt[packet.flow] = read_cycle + DRAIN_LATEST + 4;
+
+      // the intake count takes the stored flits at once when the packet was still open
+      if (!tail_booked) begin
+        count_store(packet.flow, real_sent + kept, read_cycle);
+        packet.complete = 1;
+        if (open_packet == packet) begin
+          open_packet  = null;
+          discard_rest = 1;
+          note(1, $sformatf("the rest of %s is discarded at intake", packet.describe()));
+        end
+      end else if (!tail_kept) begin
+        count_store(packet.flow, real_sent + kept - packet.flits.size(), read_cycle);
+      end
+      if (kept == 0) return;
+      drained.early = read_cycle;
+      drained.late  = read_cycle + DRAIN_LATEST;
+      drained.flits = kept;
+      free_events.push_back(drained);
+      count_unstore(packet.flow, kept, now);
+      note(1, $sformatf("%0d flits of %s freed without being sent", kept, packet.describe()));
+    endfunction
+
+    function void unbook_flit(ref_flit_t flit, bit gone);
+      uncount(CNT_FLIT_IN, gone);
+      if (flit.parity_error) uncount(CNT_PARITY_ERROR, gone);
+      if (flit.cut) uncount(CNT_OVERLENGTH, gone);
+      if (flit.tail) uncount(CNT_PKT_IN, gone);
+      if (gone) stored_total--;
+      forget_unsent(flit.xfer_cycle);
+    endfunction
+
+    function void uncount(int index, bit gone);
+      if (counter_low[index] > 0) counter_low[index]--;
+      if (gone && counter_high[index] > counter_low[index]) counter_high[index]--;
     endfunction
 
     // Match a link head against every open scheduler state and keep those that agree.
@@ -1398,26 +1802,29 @@ package ro_ref_pkg;
       return packet;
     endfunction
 
-    function void end_link_packet(ro_ref_packet packet, bit seen_tail);
+    function void end_link_packet(ro_ref_packet packet, bit seen_tail, end_kind_e kind);
       int read_cycle = now - TAIL_READ_LEAD;
-      if (seen_tail && packet.sent != packet.flits.size())
+      int real_sent = packet.sent - packet.added_end;
+      bit early = packet.added_end || packet.link_end >= 0;
+      if (seen_tail && !early && packet.sent != packet.flits.size())
         fail($sformatf("tail after %0d flits of %s", packet.sent, packet.describe()));
+      if (kind == END_FRESH_LATE) read_cycle++;
       if (read_cycle < sched_next) read_cycle = sched_next;
       charges[read_cycle] = packet;
       charge_flits[read_cycle] = packet.sent;
-      count_unstore(packet.flow, packet.sent, now);
+      charge_kind[read_cycle] = kind;
+      count_unstore(packet.flow, real_sent, now);
       for (int k = 0; k < waiting[packet.flow].size(); k++) begin
         if (waiting[packet.flow][k] == packet) begin
           waiting[packet.flow].delete(k);
           break;
         end
       end
-      for (int k = packet.sent; k < packet.flits.size(); k++) begin
-        int c = packet.flits[k].xfer_cycle;
-        if (unsent_by_cycle.exists(c)) begin
-          unsent_by_cycle[c]--;
-          if (unsent_by_cycle[c] <= 0) unsent_by_cycle.delete(c);
-        end
+      if (early && (real_sent < packet.flits.size() || !packet.complete)) begin
+        release_rest(packet, now - TAIL_READ_LEAD);
+      end else begin
+        for (int k = real_sent; k < packet.flits.size(); k++)
+        forget_unsent(packet.flits[k].xfer_cycle);
       end
       outstanding_packets--;
       sent_packets++;
@@ -1656,6 +2063,36 @@ package ro_ref_pkg;
       end
     endfunction
 
+    // The watchdog must fire once the packet on the link has waited for its next flit with a
+    // credit, a window slot and no replay for STALL_LIMIT cycles and some slack.
+    function void follow_stall();
+      ro_ref_packet packet = link_packet;
+      bit waiting_flit;
+      if (packet == null || stall_limit == 0 || link_broken || link_maybe_broken || nak_waiting ||
+          last_replay_activity > now - REPLAY_GAP || packet.added_end) begin
+        starve_run = 0;
+        return;
+      end
+      waiting_flit = packet.sent >= packet.flits.size() ||
+          packet.flits[packet.sent].xfer_cycle > now - CUT_THROUGH_MIN;
+      if (packet.link_end >= 0 && packet.sent > packet.link_end) waiting_flit = 0;
+      if (!waiting_flit || credit_view(now) <= 0 || window_view(now) <= 0) begin
+        starve_run = 0;
+        return;
+      end
+      starve_run++;
+      if (starve_run > int'(stall_limit) + STALL_SLACK && starve_reported != packet.id) begin
+        starve_reported = packet.id;
+        fail($sformatf(
+             "%s waits %0d cycles for flit %0d with credits, STALL_LIMIT %0d, no stall stomp",
+             packet.describe(),
+             starve_run,
+             packet.sent,
+             stall_limit
+             ));
+      end
+    endfunction
+
     // credits that a flit leaving in the given cycle can count on
     function int credit_view(int cycle);
       int late = 0;
@@ -1694,6 +2131,8 @@ package ro_ref_pkg;
       ro_ref_sched added[$];
       int seen_quantum;
       int other_quantum;
+      end_kind_e kind = END_CHARGE;
+      bit hold = hold_at(cycle);
 
       if (arrivals.exists(cycle)) begin
         packet = arrivals[cycle];
@@ -1702,11 +2141,15 @@ package ro_ref_pkg;
       end
       if (charges.exists(cycle)) begin
         charged = charges[cycle];
+        kind = charge_kind[cycle];
         charges.delete(cycle);
+        charge_kind.delete(cycle);
       end
 
       foreach (branches[b]) begin
         ro_ref_sched sched = branches[b];
+        sched.activated = 0;
+        sched.requeued  = 0;
 
         // arrival, with a second state when an order-free quantum write differs
         if (packet != null) begin
@@ -1721,6 +2164,21 @@ package ro_ref_pkg;
           end
           sched.arrive(packet, seen_quantum);
         end
+
+        // an end that the link leaves open between two outcomes
+        if (charged != null && kind inside {END_CHARGE_OR_FRESH, END_FRESH_NOW_OR_NEXT}) begin
+          ro_ref_sched twin = sched.copy();
+          if (kind == END_CHARGE_OR_FRESH) begin
+            twin.origin = $sformatf("fresh quantum for flow %0d at %0d", charged.flow, cycle);
+            twin.charge_override = 1;
+          end else begin
+            twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
+            twin.late_end[cycle+1] = charged;
+            twin.skip_end = 1;
+          end
+          added.push_back(twin);
+          branch_splits++;
+        end
       end
       foreach (added[b]) begin
         if (branches.size() < MAX_BRANCHES) branches.push_back(added[b]);
@@ -1728,26 +2186,55 @@ package ro_ref_pkg;
       end
 
       foreach (branches[b]) begin
-        ro_ref_sched  sched = branches[b];
+        ro_ref_sched sched = branches[b];
         ro_ref_packet choice;
+        ro_ref_packet ending = charged;
+        bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
 
-        // charge
-        if (charged != null) begin
-          if (sched.active != charged) begin
+        if (sched.charge_override) begin
+          fresh = 1;
+          sched.charge_override = 0;
+        end
+        if (sched.skip_end) begin
+          ending = null;
+          sched.skip_end = 0;
+        end
+        if (sched.late_end.exists(cycle)) begin
+          ending = sched.late_end[cycle];
+          sched.late_end.delete(cycle);
+          fresh = 1;
+        end
+
+        // charge or fresh quantum
+        if (ending != null) begin
+          if (sched.active != ending) begin
             if (b == 0)
               fail($sformatf(
-                   "tail read of %s at %0d, but the scheduler has %s in service",
-                   charged.describe(),
+                   "end of %s at %0d, but the scheduler has %s in service",
+                   ending.describe(),
                    cycle,
                    sched.active == null ? "nothing" : sched.active.describe()
                    ));
             if (sched.active != null) sched.unselect(sched.active);
-            sched.force_select(charged);
+            sched.force_select(ending);
           end
-          sched.charge(charge_flits[cycle]);
+          if (fresh) sched.refresh(hold, cycle);
+          else sched.charge(ending.sent);
           if (b == 0 && verbose >= 2)
-            note(2, $sformatf("charge at %0d: %s", cycle, sched.show_flow(charged.flow)));
+            note(2, $sformatf(
+                 "%s at %0d: %s",
+                 fresh ? "fresh quantum" : "charge",
+                 cycle,
+                 sched.show_flow(
+                     ending.flow
+                 )
+                 ));
         end
+
+        // quarantine release
+        foreach (release_writes[k])
+        if (release_writes[k].cycle == cycle) sched.request_release(release_writes[k].flow, cycle);
+        sched.apply_release(cycle);
 
         // new round and selection
         sched.new_round();
@@ -1762,8 +2249,32 @@ package ro_ref_pkg;
                ));
       end
       if (charged != null) charge_flits.delete(cycle);
+      while (release_writes.size() != 0 && release_writes[0].cycle <= cycle)
+      void'(release_writes.pop_front());
+      check_held_reads(cycle);
 
       if (branches.size() > 1 && cycle % 64 == 0) merge_branches();
+    endfunction
+
+    function bit hold_at(int cycle);
+      bit value = 0;
+      foreach (hold_writes[k]) if (hold_writes[k].cycle < cycle) value = hold_writes[k].value[0];
+      return value;
+    endfunction
+
+    // QUARANTINE_FLOW reads are judged once the scheduler has reached their cycle
+    function void check_held_reads(int cycle);
+      while (held_reads.size() != 0 && held_reads[0].cycle <= cycle) begin
+        held_read_t read = held_reads.pop_front();
+        bit matched = 0;
+        logic [31:0] expected = branches[0].held_value(read.cycle, released_at);
+        foreach (branches[b])
+        if (branches[b].held_value(read.cycle, released_at) == read.value) matched = 1;
+        held_checks++;
+        if (!matched)
+          fail($sformatf(
+               "QUARANTINE_FLOW read at %0d: %h, expected %h", read.cycle, read.value, expected));
+      end
     endfunction
 
     function void merge_branches();
@@ -1829,6 +2340,7 @@ package ro_ref_pkg;
         int stored_early = flow_stored[f];
         int stored_late = flow_stored[f];
         int unstored_late = flow_unstored[f];
+        if (xoff_doubt.exists(f) && cycle <= xoff_doubt[f]) continue;
         foreach (count_events[e]) begin
           if (count_events[e].flow != f) continue;
           if (count_events[e].cycle > cycle - 1) stored_early -= count_events[e].stored;
@@ -1871,7 +2383,7 @@ package ro_ref_pkg;
     function bit counter_predicted(int index);
       if (index inside {CNT_REPLAY, CNT_REPLAY_TIMEOUT} && (link_broken || link_maybe_broken))
         return 0;
-      return !(index inside {CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE, CNT_FLOWTAB_PARITY});
+      return !(index inside {CNT_ECC_CORRECTED, CNT_FLOWTAB_PARITY});
     endfunction
 
     // a timer expiry shows on the link only once its replay has a credit
@@ -1879,6 +2391,7 @@ package ro_ref_pkg;
       if (bit_index == IRQ_LINK && (timer_may_have_fired() || link_broken || link_maybe_broken))
         return 1;
       if (bit_index == IRQ_FATAL && link_maybe_broken) return 1;
+      if (bit_index == IRQ_ECC_UNCORRECTABLE && fault_injection) return 1;
       return irq_high[bit_index];
     endfunction
 
@@ -1896,6 +2409,7 @@ package ro_ref_pkg;
         irq_event(IRQ_INGRESS, cycle);
         CNT_NAK, CNT_ACK_DAMAGED, CNT_REPLAY_TIMEOUT: irq_event(IRQ_LINK, cycle);
         CNT_STALL_TIMEOUT: irq_event(IRQ_STALL, cycle);
+        CNT_ECC_UNCORRECTABLE: irq_event(IRQ_ECC_UNCORRECTABLE, cycle);
         default: ;
       endcase
     endfunction
@@ -1946,8 +2460,24 @@ package ro_ref_pkg;
             REG_ID, REG_STATUS, REG_ERRLOG_ENTRY, REG_ERRLOG_POP: ;
             REG_ERRLOG_CTRL: ;
             REG_CTRL: begin
+              quantum_write_t record;
               ctrl_hold = value[0];
+              record.cycle = now;
+              record.value = int'(value[0]);
+              hold_writes.push_back(record);
               known = value[31:1] == '0;
+            end
+            REG_QUARANTINE_FLOW: ;
+            REG_QUARANTINE_RELEASE: begin
+              range_error = value >= NUM_FLOWS;
+              if (!range_error) begin
+                release_t record;
+                record.cycle = now;
+                record.flow  = int'(value);
+                release_writes.push_back(record);
+                released_at[int'(value)] = now;
+                note(1, $sformatf("release of flow %0d written", value));
+              end
             end
             REG_IRQ_STATUS: begin
               for (int i = 0; i < NUM_IRQ; i++) if (value[i]) clear_irq(i);
@@ -2032,6 +2562,14 @@ package ro_ref_pkg;
           REG_SCRUB_INTERVAL: expected = 32'(scrub_interval);
           REG_NAK_LIMIT: expected = 32'(nak_limit);
           REG_ERRLOG_ENTRY: compare = 0;
+          REG_QUARANTINE_FLOW: begin
+            held_read_t record;
+            record.cycle = now;
+            record.value = s.apb_rdata;
+            held_reads.push_back(record);
+            compare = 0;
+          end
+          REG_QUARANTINE_RELEASE: expected = '0;
           REG_ERRLOG_POP, REG_ERRLOG_CTRL: expected = '0;
           default: mapped = 0;
         endcase
@@ -2064,6 +2602,8 @@ package ro_ref_pkg;
       logic [31:0] low = 32'(counter_low[index]);
       logic [31:0] span = 32'(counter_high[index] - counter_low[index]);
       if (index inside {CNT_REPLAY, CNT_REPLAY_TIMEOUT} && timer_may_have_fired()) span++;
+      // faults that end no packet, a damaged poisoned flit for one, are still counted
+      if (index == CNT_ECC_UNCORRECTABLE && fault_injection) span = 32'hFFFF_FFFF - low;
       if (!counter_predicted(index)) begin
         note(1, $sformatf("counter %s reads %0d, not predicted", counter_name(index), value));
         return;
@@ -2127,6 +2667,8 @@ package ro_ref_pkg;
         void'(count_events.pop_front());
         if (flow_stored[f] == flow_unstored[f]) flow_busy.delete(f);
       end
+      while (free_events.size() != 0 && free_events[0].late < now - 16)
+      freed_settled += free_events.pop_front().flits;
       if (link_history.num() > 16) begin
         int oldest;
         void'(link_history.first(oldest));
@@ -2264,6 +2806,9 @@ package ro_ref_pkg;
                grfb_list.size(), frame());
       $display("ro_ref_model: %0d counter reads compared, %0d skipped, %0d warnings",
                counter_compares, counter_skips, warnings);
+      $display(
+          "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
+          poison_ends, ecc_ends, stall_ends, held_checks);
       $display("ro_ref_model: %0d errors", errors);
     endfunction
   endclass
