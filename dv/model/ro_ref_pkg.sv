@@ -2093,6 +2093,12 @@ package ro_ref_pkg;
       end
     endfunction
 
+    // the watchdog may have fired for a packet whose added flit is not on the link yet
+    function bit stall_may_fire();
+      return link_packet != null && stall_limit != 0 && !link_packet.added_end &&
+          now - link_packet.last_link_cycle >= int'(stall_limit) - STALL_SLACK;
+    endfunction
+
     // credits that a flit leaving in the given cycle can count on
     function int credit_view(int cycle);
       int late = 0;
@@ -2391,6 +2397,7 @@ package ro_ref_pkg;
       if (bit_index == IRQ_LINK && (timer_may_have_fired() || link_broken || link_maybe_broken))
         return 1;
       if (bit_index == IRQ_FATAL && link_maybe_broken) return 1;
+      if (bit_index == IRQ_STALL && stall_may_fire()) return 1;
       if (bit_index == IRQ_ECC_UNCORRECTABLE && fault_injection) return 1;
       return irq_high[bit_index];
     endfunction
@@ -2602,6 +2609,7 @@ package ro_ref_pkg;
       logic [31:0] low = 32'(counter_low[index]);
       logic [31:0] span = 32'(counter_high[index] - counter_low[index]);
       if (index inside {CNT_REPLAY, CNT_REPLAY_TIMEOUT} && timer_may_have_fired()) span++;
+      if (index == CNT_STALL_TIMEOUT && stall_may_fire()) span++;
       // faults that end no packet, a damaged poisoned flit for one, are still counted
       if (index == CNT_ECC_UNCORRECTABLE && fault_injection) span = 32'hFFFF_FFFF - low;
       if (!counter_predicted(index)) begin
