@@ -56,6 +56,21 @@ elab:
 coverage:
 	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage
 
+# proofs at the proof size, outside CI until every unit's features are in
+FORMAL_TASKS := credit lists accounting top
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
+
+.PHONY: formal $(FORMAL_TARGETS)
+
+# every task has its own time-out in dv/formal/ro_tm.sby; make -j4 formal runs them side by side
+formal: $(FORMAL_TARGETS)
+
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$* ro_tm.sby $* \
+	  >$(abspath $(BUILD))/formal/$*.log 2>&1 || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -h 'DONE' $(BUILD)/formal/$*.log | tail -1
+
 # runs too long for CI: the utilization sweep, the 2,000-round fairness run and a full-width RC wrap
 long:
 	python3 scripts/run_tests.py --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
