@@ -39,7 +39,9 @@ unchecked, counts them and reports each one in verbose output.
 
 Acknowledges are judged by the table of the specification against the flits seen on the link. An
 accepted NAK of s acknowledges the flits before s and must be answered by a copy of s within 6
-cycles. Every cycle in which the port may lack a credit extends that limit by one. A replay start
+cycles. Every cycle in which the port may lack a credit extends that limit by one. An acknowledge
+of every flit sent ends the replay, but copies already read still leave, so a copy from the NAK's
+number up to the acknowledged flits is accepted for 6 cycles after it. A replay start
 is a copy whose number does not exceed that of the previous flit, and it must follow an accepted
 NAK of that number or a timer expiry. The model bounds the expiry from the cycles that restart
 the timer: the last accepted acknowledge, the last cycle with every link flit acknowledged and the
@@ -101,10 +103,10 @@ no acknowledge has arrived in the last 8 cycles, because events in flight can fa
 of a read. An event within 8 cycles of a clear by APB may or may not be counted, and the model
 accepts both values.
 
-The model does not predict ECC errors, flowtab parity errors or the error log, so it does not
-compare ``ecc_corrected``, ``ecc_uncorrectable``, ``flowtab_parity``, ERRLOG_ENTRY, the log
-fields of STATUS or the IRQ_STATUS bits that follow them. Error log types 11, 12 and 13 of the
-link are not predicted either.
+The model does not predict single-bit ECC errors, flowtab parity errors or the error log, so it
+does not compare ``ecc_corrected``, ``flowtab_parity``, ERRLOG_ENTRY, the log fields of STATUS or
+the IRQ_STATUS bits that follow them. Error log types 11, 12 and 13 of the link are not predicted
+either. ``ecc_uncorrectable`` is compared as described under "Early ends".
 
 ``nak`` and ``replay`` are counted when the NAK arrives, and ``replay`` and ``replay_timeout``
 when the first copy of a timer replay leaves. While the timer may have expired without a copy on
@@ -116,6 +118,64 @@ is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries. The interf
 when a read entry counts as free. The model counts the entries read up to the cycle before the
 head and flags a head that a read two cycles earlier or later would decide the other way. Such a
 head may or may not count as a missing tail, and the model accepts both counts.
+
+Early ends
+~~~~~~~~~~
+
+A packet that the port ends early leaves with ``tail`` and ``stomp`` on its last flit, and none of
+its later flits may follow. Every other packet must still leave whole and in scheduling order.
+The model tells the causes apart as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - How the model knows it
+     - Scheduler
+   * - poisoned flit
+     - predicted at intake, the flit with a parity error is the last one expected on the link
+     - charged for the flits sent
+   * - stall watchdog
+     - a flit of zero data in place of a flit that had not arrived, at least ``STALL_LIMIT``
+       cycles after the previous flit of the packet
+     - charged for the flits sent, the added flit included
+   * - double-bit error
+     - an early end that no intake rule explains, accepted only with fault injection on
+     - fresh quantum, or the charge when the stored tail ends the packet
+
+The testbench switches fault injection on with ``set_fault_injection(1)`` in tests that damage
+the buffer RAM. Without it an unexplained end is an error. A double-bit error on flit k ends the
+packet with flit k or k+1, and the data tells which: flit k may leave with damaged data (and
+``stomp`` set), which is accepted only when the next flit ends the packet. When neither flit is
+damaged the model keeps two scheduler states, with the fresh quantum in the cycle of the last
+read or in the cycle after it, and the next link heads decide. An unexpected ``stomp`` on the
+stored tail is either an error on the tail, which keeps the charge, or an error on the flit before
+it, for which the interface gives a fresh quantum. Both states are kept there as well.
+
+The watchdog flit is accepted from ``STALL_LIMIT`` cycles after the previous flit of the packet.
+It is required once the model has seen the packet wait for its next flit with a credit, a window
+slot and no replay for ``STALL_LIMIT`` + 8 cycles. Until the flit shows on the link,
+``stall_timeout`` and the STALL bit may read one higher.
+
+A packet that is still open at intake when it ends is cut there. Flits transferred up to 3 cycles
+before the read of its last flit count as stored, flits transferred after that read as discarded,
+and the counts of flits in between (``flit_in``, ``pkt_in``, ``parity_error``, ``overlength``) are
+accepted either way, as are flits after a cycle with ``xbar_ready`` low. The rest of an ended
+packet is freed within 2 x ``MAX_PKT_LEN`` + 4 cycles of that read. The free entries are taken
+over that range, and ``xbar_xoff`` of the flow is not compared until it is over.
+
+With CTRL.QUARANTINE_HOLD set (as it stood before the end), a flow with a fresh quantum becomes
+held instead of returning to the lists. Its arrivals join its queue, and a QUARANTINE_RELEASE
+write is applied in the second cycle after its access, one release every two cycles in flow order
+and later while an activation and a charge both enqueue a flow. A released flow with packets is
+appended to list RC mod q with C = phi and EC = RC, and one without packets becomes IDLE and stale.
+A QUARANTINE_FLOW read is compared once the scheduler has reached its cycle, against every open
+scheduler state. A flow shows from the second cycle after its end and no longer after a release
+write.
+
+Every double-bit end and every copy resent with an inverted ``crc`` counts in
+``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
+because a fault on a flit that already ends its packet shows nothing on the link.
 
 Measurements
 ------------
