@@ -180,25 +180,63 @@ every cycle, with its credit and EC forwarded from the charge rather than read b
      - charge
    * - phi
      - selection
-     - activation (copy of the configured quantum)
+     - activation (copy of the configured quantum), rewrite of a damaged word
    * - EC
      - activation (address from the ingress in s1)
      - charge
    * - configured quanta (flops)
-     - activation, APB read
+     - activation, selection, APB read
      - APB write
    * - flow state, stale and fresh flags (flop vectors)
      - any
-     - arrival, charge, selection
+     - arrival, release, charge, selection
+   * - held backlog and release request bits (flop vectors)
+     - release
+     - arrival, charge, APB release, release
    * - active-list next pointers (flops)
      - dequeue
      - two enqueues
 
 Every table read returns the value as written up to and including the cycle of the read, through
-forwarding. Each stored word has a parity bit, checked only on values that are used. After reset
+forwarding. The charge writes C and EC one cycle late from a register, and the active-list next
+pointers are also written one cycle after their enqueue, because both values arrive too late for
+the write pins. Readers forward the held write. Each stored word has a parity bit, checked only on
+values that are used. After reset
 every flow is stale, so its first activation takes a fresh quantum and no table needs an
 initialization pass. The phi of a flow is copied from the configured quantum at activation, so a
 quantum written while the flow is backlogged takes effect only at its next activation.
+
+Quarantine
+~~~~~~~~~~
+
+A packet end with ``ecc_error`` set takes the charge path with k forced to 0, so the flow keeps
+EC = RC and list RC mod q, and the credit written is phi instead of C - n. Without
+CTRL.QUARANTINE_HOLD a backlogged flow is re-enqueued in the current list and any other becomes
+IDLE. With the hold the flow becomes QUARANTINED instead. A backlog bit per flow records whether it
+still has queued packets, and an arrival for a held flow sets that bit without activating the flow.
+
+A release written through APB sets the flow's request bit if the flow is held. A registered
+priority encoder picks the lowest requested flow, and the pick is applied in the next cycle if its
+request bit is still set, so releases follow one another every two cycles. A released flow without
+backlog becomes IDLE and stale. A backlogged one is enqueued in list RC mod q with its fresh flag
+set, so its selection gives C = phi. It takes the activation port when no arrival activates a flow
+in that cycle, and otherwise the re-enqueue port when the charge re-enqueues nothing. Both ports
+are busy only when an arrival activates an idle flow and a charge re-enqueues a backlogged one in
+the same cycle, and a run of such cycles uses up packets that were queued before it. An arrival of
+the released flow in the cycle of the release counts as backlog.
+
+QUARANTINE_FLOW comes from a second registered priority encoder over the held flows without a
+release request. Both encoders run from flops to flops. In the charge-to-selection loop the
+release adds only a 2:1 multiplexer with an early select on each list port, and ``ecc_error``
+enters the list pick beside the k = 0 comparison.
+
+Parity errors never hold a flow. A damaged EC at activation starts the flow fresh, a damaged EC
+found by the sweep marks the flow stale, and a damaged C at selection is replaced by phi. A damaged
+phi at selection is replaced by the flow's configured quantum, read from the quantum flops by the
+selected flow number, and its packet ends in FlowInit with that quantum instead of the charge. The
+phi word is rewritten from the same quantum in the first cycle without an activation, and
+selections of that flow forward the pending rewrite. A second damaged phi found while a rewrite is
+pending is rewritten after that flow's next selection, so it gets one more FlowInit.
 
 Egress
 ------
@@ -226,3 +264,8 @@ counted. The timeout is counted (``stall_timeout``) and logged (type 9, the pack
 when the buffer's packet end with ``added`` set arrives, and that report enters the log after the
 buffer's own. The registers answer APB4 with one wait state and count 20 events in 32-bit
 counters.
+
+STATUS.FATAL_LINK is the egress's fatal flag, set in the cycle after the NAK limit is exceeded and
+held until reset. IRQ_STATUS.FATAL is set when either fatal status bit rises. QUARANTINE_FLOW reads
+the scheduler's registered lowest held flow. A QUARANTINE_RELEASE write reaches the scheduler as a
+one-cycle request in the cycle in which ``pready`` is high.

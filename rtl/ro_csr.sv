@@ -27,6 +27,10 @@ module ro_csr
     output quantum_t csr_sched_quantum_write_value,
     output flow_t    csr_sched_quantum_read_flow,
     input  quantum_t sched_csr_quantum_read_value,
+    output logic     csr_sched_release_valid,
+    output flow_t    csr_sched_release_flow,
+    input  logic     sched_csr_held_valid,
+    input  flow_t    sched_csr_held_flow,
 
     input  logic                                     guard_csr_log_valid,
     input  err_report_t                              guard_csr_log_entry,
@@ -56,6 +60,8 @@ module ro_csr
   localparam logic [15:0] ADDR_ERRLOG_ENTRY = 16'h0040;
   localparam logic [15:0] ADDR_ERRLOG_POP = 16'h0044;
   localparam logic [15:0] ADDR_ERRLOG_CTRL = 16'h0048;
+  localparam logic [15:0] ADDR_QUARANTINE_FLOW = 16'h0050;
+  localparam logic [15:0] ADDR_QUARANTINE_RELEASE = 16'h0054;
 
   // counter window 0x0100-0x01FC, quantum window 0x1000-0x1FFC
   localparam logic [7:0] COUNTER_PAGE = 8'h01;
@@ -73,6 +79,7 @@ module ro_csr
   localparam int ENTRY_TYPE_LSB = 0;
   localparam int ENTRY_FLOW_LSB = 4;
   localparam int ENTRY_INFO_LSB = 16;
+  localparam int HELD_VALID_BIT = 31;
 
   typedef enum logic [4:0] {
     SEL_NONE,
@@ -90,6 +97,8 @@ module ro_csr
     SEL_ERRLOG_ENTRY,
     SEL_ERRLOG_POP,
     SEL_ERRLOG_CTRL,
+    SEL_QUARANTINE_FLOW,
+    SEL_QUARANTINE_RELEASE,
     SEL_COUNTER,
     SEL_QUANTUM
   } reg_sel_e;
@@ -143,6 +152,9 @@ module ro_csr
   logic log_pop_q;
   logic log_clear_overflow_q;
   logic quantum_write_en;
+  logic release_en;
+  logic release_valid_q;
+  flow_t release_flow_q;
   logic quantum_write_valid_q;
   flow_t quantum_write_flow_q;
   quantum_t quantum_write_value_q;
@@ -154,20 +166,22 @@ module ro_csr
   always_comb begin
     reg_sel = SEL_NONE;
     unique case (paddr)
-      ADDR_ID:             reg_sel = SEL_ID;
-      ADDR_CTRL:           reg_sel = SEL_CTRL;
-      ADDR_STATUS:         reg_sel = SEL_STATUS;
-      ADDR_IRQ_STATUS:     reg_sel = SEL_IRQ_STATUS;
-      ADDR_IRQ_ENABLE:     reg_sel = SEL_IRQ_ENABLE;
-      ADDR_FLOW_CAP:       reg_sel = SEL_FLOW_CAP;
-      ADDR_MAX_PKT_LEN:    reg_sel = SEL_MAX_PKT_LEN;
-      ADDR_STALL_LIMIT:    reg_sel = SEL_STALL_LIMIT;
-      ADDR_REPLAY_TIMEOUT: reg_sel = SEL_REPLAY_TIMEOUT;
-      ADDR_SCRUB_INTERVAL: reg_sel = SEL_SCRUB_INTERVAL;
-      ADDR_NAK_LIMIT:      reg_sel = SEL_NAK_LIMIT;
-      ADDR_ERRLOG_ENTRY:   reg_sel = SEL_ERRLOG_ENTRY;
-      ADDR_ERRLOG_POP:     reg_sel = SEL_ERRLOG_POP;
-      ADDR_ERRLOG_CTRL:    reg_sel = SEL_ERRLOG_CTRL;
+      ADDR_ID:                 reg_sel = SEL_ID;
+      ADDR_CTRL:               reg_sel = SEL_CTRL;
+      ADDR_STATUS:             reg_sel = SEL_STATUS;
+      ADDR_IRQ_STATUS:         reg_sel = SEL_IRQ_STATUS;
+      ADDR_IRQ_ENABLE:         reg_sel = SEL_IRQ_ENABLE;
+      ADDR_FLOW_CAP:           reg_sel = SEL_FLOW_CAP;
+      ADDR_MAX_PKT_LEN:        reg_sel = SEL_MAX_PKT_LEN;
+      ADDR_STALL_LIMIT:        reg_sel = SEL_STALL_LIMIT;
+      ADDR_REPLAY_TIMEOUT:     reg_sel = SEL_REPLAY_TIMEOUT;
+      ADDR_SCRUB_INTERVAL:     reg_sel = SEL_SCRUB_INTERVAL;
+      ADDR_NAK_LIMIT:          reg_sel = SEL_NAK_LIMIT;
+      ADDR_ERRLOG_ENTRY:       reg_sel = SEL_ERRLOG_ENTRY;
+      ADDR_ERRLOG_POP:         reg_sel = SEL_ERRLOG_POP;
+      ADDR_ERRLOG_CTRL:        reg_sel = SEL_ERRLOG_CTRL;
+      ADDR_QUARANTINE_FLOW:    reg_sel = SEL_QUARANTINE_FLOW;
+      ADDR_QUARANTINE_RELEASE: reg_sel = SEL_QUARANTINE_RELEASE;
       default: begin
         if (paddr[15:8] == COUNTER_PAGE && paddr[1:0] == 2'b00 &&
             32'(counter_slot) < NUM_COUNTERS) begin
@@ -193,17 +207,18 @@ module ro_csr
   always_comb begin
     write_error = 1'b0;
     unique case (reg_sel)
-      SEL_NONE:        write_error = 1'b1;
-      SEL_FLOW_CAP:    write_error = pwdata > 32'(BUF_FLITS);
-      SEL_MAX_PKT_LEN: write_error = pwdata == '0 || pwdata > 32'(MAX_PKT_LEN);
+      SEL_NONE:               write_error = 1'b1;
+      SEL_FLOW_CAP:           write_error = pwdata > 32'(BUF_FLITS);
+      SEL_MAX_PKT_LEN:        write_error = pwdata == '0 || pwdata > 32'(MAX_PKT_LEN);
       SEL_STALL_LIMIT, SEL_REPLAY_TIMEOUT, SEL_SCRUB_INTERVAL: begin
         write_error = |pwdata[31:LIMIT_W];
       end
-      SEL_NAK_LIMIT:   write_error = |pwdata[31:NAK_LIMIT_W];
+      SEL_NAK_LIMIT:          write_error = |pwdata[31:NAK_LIMIT_W];
+      SEL_QUARANTINE_RELEASE: write_error = pwdata >= 32'(NUM_FLOWS);
       SEL_QUANTUM: begin
         write_error = pwdata < 32'(QUANTUM_MIN) || pwdata > 32'(QUANTUM_MAX);
       end
-      default:         write_error = 1'b0;
+      default:                write_error = 1'b0;
     endcase
   end
 
@@ -348,6 +363,12 @@ module ro_csr
           read_value[ENTRY_INFO_LSB+:16] = guard_csr_log_entry.info;
         end
       end
+      SEL_QUARANTINE_FLOW: begin
+        if (sched_csr_held_valid) begin
+          read_value[HELD_VALID_BIT] = 1'b1;
+          read_value[FLOW_W-1:0] = sched_csr_held_flow;
+        end
+      end
       SEL_COUNTER: begin
         for (int i = 0; i < NUM_COUNTERS; i++) begin
           if (counter_hit_q[i]) read_value = counter_q[i];
@@ -382,6 +403,7 @@ module ro_csr
 
   // requests to the guard and the scheduler, applied at the edge that completes the transfer
   assign quantum_write_en = write_en && sel_q == SEL_QUANTUM;
+  assign release_en = write_en && sel_q == SEL_QUARANTINE_RELEASE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,6 +412,8 @@ module ro_csr
       quantum_write_valid_q <= 1'b0;
       quantum_write_flow_q <= '0;
       quantum_write_value_q <= '0;
+      release_valid_q <= 1'b0;
+      release_flow_q <= '0;
     end else begin
       log_pop_q <= write_en && sel_q == SEL_ERRLOG_POP && guard_csr_log_valid;
       log_clear_overflow_q <= write_en && sel_q == SEL_ERRLOG_CTRL && pwdata[0];
@@ -397,6 +421,10 @@ module ro_csr
       if (quantum_write_en) begin
         quantum_write_flow_q  <= paddr[2+:FLOW_W];
         quantum_write_value_q <= pwdata[QUANTUM_W-1:0];
+      end
+      release_valid_q <= release_en;
+      if (release_en) begin
+        release_flow_q <= pwdata[FLOW_W-1:0];
       end
     end
   end
@@ -406,5 +434,7 @@ module ro_csr
   assign csr_sched_quantum_write_valid = quantum_write_valid_q;
   assign csr_sched_quantum_write_flow = quantum_write_flow_q;
   assign csr_sched_quantum_write_value = quantum_write_value_q;
+  assign csr_sched_release_valid = release_valid_q;
+  assign csr_sched_release_flow = release_flow_q;
 
 endmodule

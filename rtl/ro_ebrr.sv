@@ -3,6 +3,10 @@ module ro_ebrr
 (
     input  logic                        clk,
     input  logic                        rst_n,
+    // only the quarantine hold is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_cfg_t                    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        ing_sched_arrival_valid_s2,
     input  arrival_t                    ing_sched_arrival_s2,
     output logic                        sched_fbuf_append_valid_s2,
@@ -12,7 +16,7 @@ module ro_ebrr
     input  logic                        fbuf_sched_pop_last_s2,
     input  logic                        fbuf_sched_need_s2,
     input  logic                        fbuf_pkt_end_valid_s3,
-    // the charged flow is the one in service, and stomp has no effect on the charge
+    // the charged flow is the one in service, and stomp and added have no effect on the charge
     /* verilator lint_off UNUSEDSIGNAL */
     input  pkt_end_t                    fbuf_pkt_end_s3,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,12 +32,17 @@ module ro_ebrr
     output flow_t                       ebrr_flowtab_charge_flow_s2,
     output credit_t                     ebrr_flowtab_charge_credit_s2,
     output round_t                      ebrr_flowtab_charge_ec_s2,
+    output logic                        ebrr_flowtab_release_valid_s2,
+    output flow_t                       ebrr_flowtab_release_flow_s2,
+    output logic                        ebrr_flowtab_release_queued_s2,
     output logic                        ebrr_flowtab_select_valid_s2,
     output flow_t                       ebrr_flowtab_select_flow_s2,
     input  credit_t                     flowtab_ebrr_select_credit_s3,
     input  quantum_t                    flowtab_ebrr_select_phi_s3,
     input  logic                        flowtab_ebrr_select_fresh_s3,
     input  logic                        flowtab_ebrr_select_parity_error_s3,
+    input  logic                        flowtab_ebrr_select_phi_bad_s3,
+    input  quantum_t                    flowtab_ebrr_select_quantum_s3,
     output round_t                      ebrr_flowtab_round,
     output logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
     input  logic                        flowtab_ebrr_sweep_parity_error,
@@ -48,6 +57,10 @@ module ro_ebrr
     output list_t                       ebrr_alist_dequeue_list_s2,
     input  flow_t                       alist_ebrr_dequeue_flow_s2,
     input  logic        [NUM_LISTS-1:0] alist_ebrr_occupied,
+    input  logic                        csr_sched_release_valid,
+    input  flow_t                       csr_sched_release_flow,
+    output logic                        sched_csr_held_valid,
+    output flow_t                       sched_csr_held_flow,
     output logic                        sched_guard_err_valid,
     output err_report_t                 sched_guard_err,
     output tm_events_t                  sched_events
@@ -60,6 +73,17 @@ module ro_ebrr
   localparam int ErrSweep = 2;
 
   typedef logic signed [SumW-1:0] sum_t;
+
+  function automatic flow_t lowest_flow(logic [NUM_FLOWS-1:0] flows);
+    flow_t lowest;
+    lowest = '0;
+    for (int flow = NUM_FLOWS - 1; flow >= 0; flow --) begin
+      if (flows[flow]) begin
+        lowest = flow_t'(flow);
+      end
+    end
+    return lowest;
+  endfunction
 
   // per-flow state
   flow_state_e state_q[NUM_FLOWS];
@@ -80,6 +104,32 @@ module ro_ebrr
   logic service_first_q;
   credit_t service_credit_q;
   quantum_t service_phi_q;
+  logic service_phi_bad_q;
+  logic phi_bad_s2;
+  credit_t quantum_credit_s2;
+  credit_t init_credit_s2;
+
+  // quarantine and release
+  logic [NUM_FLOWS-1:0] quarantined;
+  logic [NUM_FLOWS-1:0] held_backlog_q;
+  logic [NUM_FLOWS-1:0] held_backlog_d;
+  logic [NUM_FLOWS-1:0] release_request_q;
+  logic [NUM_FLOWS-1:0] release_request_d;
+  logic [NUM_FLOWS-1:0] release_written;
+  logic [NUM_FLOWS-1:0] held_visible;
+  logic release_pick_valid_q;
+  flow_t release_pick_flow_q;
+  logic held_first_valid_q;
+  flow_t held_first_flow_q;
+  logic release_live_s2;
+  logic release_backlog_s2;
+  logic release_apply_s2;
+  logic release_by_activate_s2;
+  logic release_by_requeue_s2;
+  logic release_enqueue_s2;
+  logic charge_init_s2;
+  logic charge_hold_s2;
+  logic charge_backlog_s2;
 
   // arrival
   logic arrival_to_service_s2;
@@ -149,6 +199,12 @@ module ro_ebrr
 
   // a fresh flow starts with phi, a reactivated one keeps at most phi
   assign phi_credit_s2 = credit_t'({1'b0, phi_s2});
+
+  // a damaged phi is replaced by the configured quantum and the packet ends in FlowInit
+  assign phi_bad_s2 = service_first_q ? flowtab_ebrr_select_phi_bad_s3 : service_phi_bad_q;
+  assign quantum_credit_s2 = credit_t'({1'b0, flowtab_ebrr_select_quantum_s3});
+  assign init_credit_s2 = service_first_q && flowtab_ebrr_select_phi_bad_s3 ? quantum_credit_s2 :
+                          phi_credit_s2;
   assign credit_capped_s2 = fresh_s2 || credit_raw_s2 > phi_credit_s2;
   assign credit_s2 = credit_capped_s2 ? phi_credit_s2 : credit_raw_s2;
 
@@ -174,14 +230,19 @@ module ro_ebrr
   end
 
   // k is the first m with C - n + m phi > 0, m = 0 meaning still eligible, held one-hot
+  // FlowInit after a double-bit error takes k = 0, so the flow keeps EC = RC and its list
   always_comb begin
     charge_pick_s2 = '0;
     charge_pick_s2[NUM_LISTS-1] = 1'b1;
-    for (int m = NUM_LISTS - 2; m >= 0; m--) begin
+    for (int m = NUM_LISTS - 2; m > 0; m--) begin
       if (charge_positive_s2[m]) begin
         charge_pick_s2 = '0;
         charge_pick_s2[m] = 1'b1;
       end
+    end
+    if (charge_positive_s2[0] || charge_init_s2) begin
+      charge_pick_s2 = '0;
+      charge_pick_s2[0] = 1'b1;
     end
   end
 
@@ -202,7 +263,21 @@ module ro_ebrr
     end
   end
 
-  assign requeue_s2 = charge_s2 && (service_backlog_q || arrival_to_service_s2);
+  assign charge_init_s2 = charge_s2 && (fbuf_pkt_end_s3.ecc_error || phi_bad_s2);
+  assign charge_hold_s2 = charge_s2 && fbuf_pkt_end_s3.ecc_error && cfg.quarantine_hold;
+  assign charge_backlog_s2 = service_backlog_q || arrival_to_service_s2;
+  assign requeue_s2 = charge_s2 && charge_backlog_s2 && !charge_hold_s2;
+
+  // release of a held flow, through a list port that no arrival or charge uses this cycle
+  assign release_live_s2 = release_pick_valid_q && release_request_q[release_pick_flow_q];
+  assign release_backlog_s2 = held_backlog_q[release_pick_flow_q] ||
+                              (ing_sched_arrival_valid_s2 &&
+                               ing_sched_arrival_s2.flow == release_pick_flow_q);
+  assign release_by_activate_s2 = release_live_s2 && release_backlog_s2 && !activate_s2;
+  assign release_by_requeue_s2 = release_live_s2 && release_backlog_s2 && activate_s2 &&
+                                 !requeue_s2;
+  assign release_enqueue_s2 = release_by_activate_s2 || release_by_requeue_s2;
+  assign release_apply_s2 = release_enqueue_s2 || (release_live_s2 && !release_backlog_s2);
 
   // step 3, new round, on the occupancy seen from RC so that a requeue lands k lists ahead
   always_comb begin
@@ -213,7 +288,8 @@ module ro_ebrr
     end
   end
 
-  assign pending_ahead_s2   = occupied_ahead_s2 | activate_ahead_s2 | requeue_ahead_s2;
+  assign pending_ahead_s2 = occupied_ahead_s2 | activate_ahead_s2 | requeue_ahead_s2 |
+                           NUM_LISTS'(release_enqueue_s2);
 
   // a flow still in service may be charged back into the current round, so the round waits
   assign service_pending_s2 = service_valid_q && !charge_s2;
@@ -253,12 +329,13 @@ module ro_ebrr
   assign sched_fbuf_pop_flow_s2 = select_flow_s2;
 
   // list and table commands
-  assign ebrr_alist_activate_valid_s2 = activate_s2;
-  assign ebrr_alist_activate_flow_s2 = ing_sched_arrival_s2.flow;
-  assign ebrr_alist_activate_list_s2 = activate_list_s2;
-  assign ebrr_alist_requeue_valid_s2 = requeue_s2;
-  assign ebrr_alist_requeue_flow_s2 = service_flow_q;
-  assign ebrr_alist_requeue_list_s2 = requeue_list_s2;
+  assign ebrr_alist_activate_valid_s2 = activate_s2 || release_by_activate_s2;
+  assign ebrr_alist_activate_flow_s2 = activate_s2 ? ing_sched_arrival_s2.flow :
+                                       release_pick_flow_q;
+  assign ebrr_alist_activate_list_s2 = activate_s2 ? activate_list_s2 : rc_list;
+  assign ebrr_alist_requeue_valid_s2 = requeue_s2 || release_by_requeue_s2;
+  assign ebrr_alist_requeue_flow_s2 = release_by_requeue_s2 ? release_pick_flow_q : service_flow_q;
+  assign ebrr_alist_requeue_list_s2 = release_by_requeue_s2 ? rc_list : requeue_list_s2;
   assign ebrr_alist_dequeue_valid_s2 = select_s2;
   assign ebrr_alist_dequeue_list_s2 = select_list_s2;
 
@@ -266,13 +343,16 @@ module ro_ebrr
   assign ebrr_flowtab_activate_flow_s2 = ing_sched_arrival_s2.flow;
   assign ebrr_flowtab_charge_valid_s2 = charge_s2;
   assign ebrr_flowtab_charge_flow_s2 = service_flow_q;
-  assign ebrr_flowtab_charge_credit_s2 = charge_credit_s2;
+  assign ebrr_flowtab_charge_credit_s2 = charge_init_s2 ? init_credit_s2 : charge_credit_s2;
   assign ebrr_flowtab_charge_ec_s2 = charge_ec_s2;
+  assign ebrr_flowtab_release_valid_s2 = release_apply_s2;
+  assign ebrr_flowtab_release_flow_s2 = release_pick_flow_q;
+  assign ebrr_flowtab_release_queued_s2 = release_enqueue_s2;
   assign ebrr_flowtab_select_valid_s2 = select_s2;
   assign ebrr_flowtab_select_flow_s2 = select_flow_s2;
   assign ebrr_flowtab_round = rc_q;
 
-  // flow state, the selection overrides the other two writers
+  // flow state, the selection overrides the other writers
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       state_d[flow] = state_q[flow];
@@ -281,8 +361,12 @@ module ro_ebrr
     if (activate_s2) begin
       state_d[ing_sched_arrival_s2.flow] = FLOW_QUEUED;
     end
+    if (release_apply_s2) begin
+      state_d[release_pick_flow_q] = release_enqueue_s2 ? FLOW_QUEUED : FLOW_IDLE;
+    end
     if (charge_s2) begin
-      state_d[service_flow_q] = requeue_s2 ? FLOW_QUEUED : FLOW_IDLE;
+      state_d[service_flow_q] = charge_hold_s2 ? FLOW_QUARANTINED :
+                                requeue_s2 ? FLOW_QUEUED : FLOW_IDLE;
     end
     if (select_s2) begin
       state_d[select_flow_s2] = FLOW_IN_SERVICE;
@@ -300,6 +384,49 @@ module ro_ebrr
       end
     end
   end
+
+  // held flows, their backlog and the releases written for them
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      quarantined[flow] = state_q[flow] == FLOW_QUARANTINED;
+      release_written[flow] = csr_sched_release_valid && csr_sched_release_flow == flow_t'(flow);
+    end
+    held_backlog_d = held_backlog_q;
+    release_request_d = release_request_q | (release_written & quarantined);
+    if (ing_sched_arrival_valid_s2 && quarantined[ing_sched_arrival_s2.flow]) begin
+      held_backlog_d[ing_sched_arrival_s2.flow] = 1'b1;
+    end
+    if (charge_hold_s2) begin
+      held_backlog_d[service_flow_q] = charge_backlog_s2;
+    end
+    if (release_apply_s2) begin
+      held_backlog_d[release_pick_flow_q] = 1'b0;
+      release_request_d[release_pick_flow_q] = 1'b0;
+    end
+  end
+
+  assign held_visible = quarantined & ~release_request_q & ~release_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_backlog_q <= '0;
+      release_request_q <= '0;
+      release_pick_valid_q <= 1'b0;
+      release_pick_flow_q <= '0;
+      held_first_valid_q <= 1'b0;
+      held_first_flow_q <= '0;
+    end else begin
+      held_backlog_q <= held_backlog_d;
+      release_request_q <= release_request_d;
+      release_pick_valid_q <= |release_request_q;
+      release_pick_flow_q <= lowest_flow(release_request_q);
+      held_first_valid_q <= |held_visible;
+      held_first_flow_q <= lowest_flow(held_visible);
+    end
+  end
+
+  assign sched_csr_held_valid = held_first_valid_q;
+  assign sched_csr_held_flow  = held_first_flow_q;
 
   // round counter
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,6 +456,7 @@ module ro_ebrr
       service_flow_q <= '0;
       service_backlog_q <= 1'b0;
       service_first_q <= 1'b0;
+      service_phi_bad_q <= 1'b0;
     end else begin
       service_valid_q   <= service_valid_d;
       service_backlog_q <= service_backlog_d;
@@ -336,13 +464,21 @@ module ro_ebrr
       if (select_s2) begin
         service_flow_q <= select_flow_s2;
       end
+      if (service_first_q) begin
+        service_phi_bad_q <= flowtab_ebrr_select_phi_bad_s3;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (service_first_q) begin
-      service_credit_q <= credit_s2;
-      service_phi_q <= phi_s2;
+      if (flowtab_ebrr_select_phi_bad_s3) begin
+        service_credit_q <= quantum_credit_s2;
+        service_phi_q <= flowtab_ebrr_select_quantum_s3;
+      end else begin
+        service_credit_q <= credit_s2;
+        service_phi_q <= phi_s2;
+      end
     end
   end
 

@@ -14,12 +14,17 @@ module ro_flowtab
     input  flow_t                    ebrr_flowtab_charge_flow_s2,
     input  credit_t                  ebrr_flowtab_charge_credit_s2,
     input  round_t                   ebrr_flowtab_charge_ec_s2,
+    input  logic                     ebrr_flowtab_release_valid_s2,
+    input  flow_t                    ebrr_flowtab_release_flow_s2,
+    input  logic                     ebrr_flowtab_release_queued_s2,
     input  logic                     ebrr_flowtab_select_valid_s2,
     input  flow_t                    ebrr_flowtab_select_flow_s2,
     output credit_t                  flowtab_ebrr_select_credit_s3,
     output quantum_t                 flowtab_ebrr_select_phi_s3,
     output logic                     flowtab_ebrr_select_fresh_s3,
     output logic                     flowtab_ebrr_select_parity_error_s3,
+    output logic                     flowtab_ebrr_select_phi_bad_s3,
+    output quantum_t                 flowtab_ebrr_select_quantum_s3,
     input  round_t                   ebrr_flowtab_round,
     input  logic     [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
     output logic                     flowtab_ebrr_sweep_parity_error,
@@ -52,6 +57,8 @@ module ro_flowtab
   quantum_t csr_read_bank[QuantumBanks];
   quantum_t lookup_read_bank_s1[QuantumBanks];
   quantum_t lookup_quantum_s1;
+  quantum_t select_read_bank_s3[QuantumBanks];
+  flow_t select_flow_q;
 
   for (genvar bank = 0; bank < QuantumBanks; bank++) begin : g_quantum_bank
     quantum_t quantum_q[BankDepth];
@@ -73,15 +80,18 @@ module ro_flowtab
 
     assign csr_read_bank[bank] = quantum_q[bank_index_t'(csr_sched_quantum_read_flow)];
     assign lookup_read_bank_s1[bank] = quantum_q[bank_index_t'(ing_sched_lookup_flow_s1)];
+    assign select_read_bank_s3[bank] = quantum_q[bank_index_t'(select_flow_q)];
   end
 
   if (QuantumBanks > 1) begin : g_quantum_select
     assign sched_csr_quantum_read_value =
         csr_read_bank[csr_sched_quantum_read_flow[FLOW_W-1:BankIndexW]];
     assign lookup_quantum_s1 = lookup_read_bank_s1[ing_sched_lookup_flow_s1[FLOW_W-1:BankIndexW]];
+    assign flowtab_ebrr_select_quantum_s3 = select_read_bank_s3[select_flow_q[FLOW_W-1:BankIndexW]];
   end else begin : g_quantum_single
     assign sched_csr_quantum_read_value = csr_read_bank[0];
     assign lookup_quantum_s1 = lookup_read_bank_s1[0];
+    assign flowtab_ebrr_select_quantum_s3 = select_read_bank_s3[0];
   end
 
   // per-flow flags
@@ -111,12 +121,13 @@ module ro_flowtab
 
   // selection read, issued in s2 and used in s3
   logic select_valid_q;
-  flow_t select_flow_q;
   logic select_charge_hit_s2;
   logic select_write_hit_s2;
   logic select_forward_charge_q;
   credit_t select_forward_credit_q;
-  logic select_forward_activate_q;
+  logic select_activate_hit_s2;
+  logic select_repair_hit_s2;
+  logic select_forward_phi_valid_q;
   quantum_t select_forward_phi_q;
   logic select_fresh_d;
   logic select_fresh_q;
@@ -125,6 +136,17 @@ module ro_flowtab
   logic select_credit_bad_s3;
   logic select_phi_bad_s3;
   logic select_fresh_s3;
+
+  // damaged phi, rewritten from the configured quantum
+  logic repair_found_s3;
+  logic repair_valid_q;
+  logic repair_valid_d;
+  flow_t repair_flow_q;
+  quantum_t repair_value_q;
+  logic repair_write;
+  logic phi_write_valid;
+  flow_t phi_write_flow;
+  quantum_t phi_write_value;
 
   // aging sweep
   flow_t sweep_flow_q;
@@ -163,10 +185,10 @@ module ro_flowtab
       .re   (ebrr_flowtab_select_valid_s2),
       .raddr(ebrr_flowtab_select_flow_s2),
       .rdata(select_phi_word_s3),
-      .we   (ebrr_flowtab_activate_valid_s2),
-      .waddr(ebrr_flowtab_activate_flow_s2),
+      .we   (phi_write_valid),
+      .waddr(phi_write_flow),
       .wmask('1),
-      .wdata({^lookup_quantum_q, lookup_quantum_q})
+      .wdata({^phi_write_value, phi_write_value})
   );
 
   // two copies of EC give the activation and the sweep a read port each
@@ -267,14 +289,13 @@ module ro_flowtab
       select_valid_q <= 1'b0;
       select_flow_q <= '0;
       select_forward_charge_q <= 1'b0;
-      select_forward_activate_q <= 1'b0;
+      select_forward_phi_valid_q <= 1'b0;
     end else begin
       select_valid_q <= ebrr_flowtab_select_valid_s2;
       if (ebrr_flowtab_select_valid_s2) begin
         select_flow_q <= ebrr_flowtab_select_flow_s2;
         select_forward_charge_q <= select_charge_hit_s2 || select_write_hit_s2;
-        select_forward_activate_q <= ebrr_flowtab_activate_valid_s2 &&
-                                     ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2;
+        select_forward_phi_valid_q <= select_activate_hit_s2 || select_repair_hit_s2;
       end
     end
   end
@@ -283,7 +304,13 @@ module ro_flowtab
     if (ebrr_flowtab_select_valid_s2) begin
       select_forward_credit_q <= select_charge_hit_s2 ? ebrr_flowtab_charge_credit_s2 :
                                  credit_write_value_q;
-      select_forward_phi_q <= lookup_quantum_q;
+      if (select_activate_hit_s2) begin
+        select_forward_phi_q <= lookup_quantum_q;
+      end else if (repair_found_s3 && select_flow_q == ebrr_flowtab_select_flow_s2) begin
+        select_forward_phi_q <= flowtab_ebrr_select_quantum_s3;
+      end else begin
+        select_forward_phi_q <= repair_value_q;
+      end
       select_fresh_q <= select_fresh_d;
     end
   end
@@ -294,6 +321,9 @@ module ro_flowtab
     if (ebrr_flowtab_activate_valid_s2 &&
         ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2) begin
       select_fresh_d = flowtab_ebrr_arrival_fresh_s2;
+    end else if (ebrr_flowtab_release_queued_s2 &&
+                 ebrr_flowtab_release_flow_s2 == ebrr_flowtab_select_flow_s2) begin
+      select_fresh_d = 1'b1;
     end else if (select_valid_q && select_flow_q == ebrr_flowtab_select_flow_s2) begin
       select_fresh_d = 1'b0;
     end else begin
@@ -304,17 +334,61 @@ module ro_flowtab
   assign select_fresh_s3 = select_fresh_q;
   assign select_credit_bad_s3 = !select_forward_charge_q && !select_fresh_s3 &&
                                 ^select_credit_word_s3;
-  assign select_phi_bad_s3 = !select_forward_activate_q && ^select_phi_word_s3;
+  assign select_phi_bad_s3 = !select_forward_phi_valid_q && ^select_phi_word_s3;
 
   assign flowtab_ebrr_select_credit_s3 = select_forward_charge_q ? select_forward_credit_q :
                                          credit_t'(select_credit_word_s3[CREDIT_W-1:0]);
-  assign flowtab_ebrr_select_phi_s3 = select_forward_activate_q ? select_forward_phi_q :
+  assign flowtab_ebrr_select_phi_s3 = select_forward_phi_valid_q ? select_forward_phi_q :
                                       select_phi_word_s3[QUANTUM_W-1:0];
 
   // a damaged credit is replaced by a full quantum
   assign flowtab_ebrr_select_fresh_s3 = select_fresh_s3 || select_credit_bad_s3;
   assign flowtab_ebrr_select_parity_error_s3 = select_valid_q &&
                                                (select_credit_bad_s3 || select_phi_bad_s3);
+  assign flowtab_ebrr_select_phi_bad_s3 = select_valid_q && select_phi_bad_s3;
+
+  // The rewrite of a damaged phi waits for a cycle without an activation, and reads forward it
+  // until then. A second damaged phi found meanwhile is rewritten after its next selection.
+  assign select_activate_hit_s2 = ebrr_flowtab_activate_valid_s2 &&
+                                  ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2;
+  assign select_repair_hit_s2 = (repair_valid_q && repair_flow_q == ebrr_flowtab_select_flow_s2) ||
+                                (repair_found_s3 && select_flow_q == ebrr_flowtab_select_flow_s2);
+  assign repair_found_s3 = flowtab_ebrr_select_phi_bad_s3 && !repair_valid_q;
+  assign repair_write = repair_valid_q && !ebrr_flowtab_activate_valid_s2;
+
+  always_comb begin
+    repair_valid_d = repair_valid_q;
+    if (repair_write ||
+        (ebrr_flowtab_activate_valid_s2 && ebrr_flowtab_activate_flow_s2 == repair_flow_q)) begin
+      repair_valid_d = 1'b0;
+    end
+    if (repair_found_s3) begin
+      repair_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_valid_q <= 1'b0;
+      repair_flow_q  <= '0;
+    end else begin
+      repair_valid_q <= repair_valid_d;
+      if (repair_found_s3) begin
+        repair_flow_q <= select_flow_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (repair_found_s3) begin
+      repair_value_q <= flowtab_ebrr_select_quantum_s3;
+    end
+  end
+
+  assign phi_write_valid = ebrr_flowtab_activate_valid_s2 || repair_write;
+  assign phi_write_flow = ebrr_flowtab_activate_valid_s2 ? ebrr_flowtab_activate_flow_s2 :
+                          repair_flow_q;
+  assign phi_write_value = ebrr_flowtab_activate_valid_s2 ? lookup_quantum_q : repair_value_q;
 
   // aging sweep, one flow per cycle
   assign sweep_charge_hit = ebrr_flowtab_charge_valid_s2 &&
@@ -362,6 +436,15 @@ module ro_flowtab
     end
     if (ebrr_flowtab_activate_valid_s2) begin
       fresh_d[ebrr_flowtab_activate_flow_s2] = flowtab_ebrr_arrival_fresh_s2;
+    end
+
+    // a released flow starts from a full quantum, at its selection or at its next activation
+    if (ebrr_flowtab_release_valid_s2) begin
+      if (ebrr_flowtab_release_queued_s2) begin
+        fresh_d[ebrr_flowtab_release_flow_s2] = 1'b1;
+      end else begin
+        stale_d[ebrr_flowtab_release_flow_s2] = 1'b1;
+      end
     end
   end
 

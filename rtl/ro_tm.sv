@@ -86,6 +86,10 @@ module ro_tm
   quantum_t csr_sched_quantum_write_value;
   flow_t csr_sched_quantum_read_flow;
   quantum_t sched_csr_quantum_read_value;
+  logic csr_sched_release_valid;
+  flow_t csr_sched_release_flow;
+  logic sched_csr_held_valid;
+  flow_t sched_csr_held_flow;
 
   // error reports
   logic ing_guard_err_valid;
@@ -187,12 +191,17 @@ module ro_tm
   flow_t                ebrr_flowtab_charge_flow_s2;
   credit_t              ebrr_flowtab_charge_credit_s2;
   round_t               ebrr_flowtab_charge_ec_s2;
+  logic                 ebrr_flowtab_release_valid_s2;
+  flow_t                ebrr_flowtab_release_flow_s2;
+  logic                 ebrr_flowtab_release_queued_s2;
   logic                 ebrr_flowtab_select_valid_s2;
   flow_t                ebrr_flowtab_select_flow_s2;
   credit_t              flowtab_ebrr_select_credit_s3;
   quantum_t             flowtab_ebrr_select_phi_s3;
   logic                 flowtab_ebrr_select_fresh_s3;
   logic                 flowtab_ebrr_select_parity_error_s3;
+  logic                 flowtab_ebrr_select_phi_bad_s3;
+  quantum_t             flowtab_ebrr_select_quantum_s3;
   round_t               ebrr_flowtab_round;
   logic [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle;
   logic                 flowtab_ebrr_sweep_parity_error;
@@ -211,6 +220,7 @@ module ro_tm
   ro_ebrr u_ebrr (
     .clk                                 (clk),
     .rst_n                               (rst_sync_n),
+    .cfg                                 (csr_cfg),
     .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
     .ing_sched_arrival_s2                (ing_sched_arrival_s2),
     .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
@@ -230,12 +240,17 @@ module ro_tm
     .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
     .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
     .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+    .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+    .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
     .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
     .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
     .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
     .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+    .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+    .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
     .ebrr_flowtab_round                  (ebrr_flowtab_round),
     .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
     .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -250,6 +265,10 @@ module ro_tm
     .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
     .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
     .alist_ebrr_occupied                 (alist_ebrr_occupied),
+    .csr_sched_release_valid             (csr_sched_release_valid),
+    .csr_sched_release_flow              (csr_sched_release_flow),
+    .sched_csr_held_valid                (sched_csr_held_valid),
+    .sched_csr_held_flow                 (sched_csr_held_flow),
     .sched_guard_err_valid               (sched_guard_err_valid),
     .sched_guard_err                     (sched_guard_err),
     .sched_events                        (sched_events)
@@ -269,12 +288,17 @@ module ro_tm
     .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
     .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
     .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+    .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+    .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+    .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
     .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
     .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
     .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
     .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+    .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+    .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
     .ebrr_flowtab_round                  (ebrr_flowtab_round),
     .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
     .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -376,6 +400,10 @@ module ro_tm
     .csr_sched_quantum_write_value (csr_sched_quantum_write_value),
     .csr_sched_quantum_read_flow   (csr_sched_quantum_read_flow),
     .sched_csr_quantum_read_value  (sched_csr_quantum_read_value),
+    .csr_sched_release_valid       (csr_sched_release_valid),
+    .csr_sched_release_flow        (csr_sched_release_flow),
+    .sched_csr_held_valid          (sched_csr_held_valid),
+    .sched_csr_held_flow           (sched_csr_held_flow),
     .guard_csr_log_valid           (guard_csr_log_valid),
     .guard_csr_log_entry           (guard_csr_log_entry),
     .guard_csr_log_count           (guard_csr_log_count),

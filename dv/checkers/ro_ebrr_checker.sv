@@ -9,6 +9,8 @@ module ro_ebrr_checker
     input credit_t                     credit_s2,
     input quantum_t                    phi_s2,
     input logic                        charge_s2,
+    input logic                        charge_init_s2,
+    input logic                        phi_bad_s2,
     input credit_t                     charge_credit_s2,
     input logic        [NUM_LISTS-1:0] charge_positive_s2,
     input logic                        fbuf_pkt_end_valid_s3,
@@ -24,7 +26,12 @@ module ro_ebrr_checker
     input logic                        dequeue_valid,
     input list_t                       dequeue_list,
     input flow_t                       dequeue_flow,
-    input logic        [NUM_LISTS-1:0] occupied
+    input logic        [NUM_LISTS-1:0] occupied,
+    input logic                        release_valid,
+    input flow_t                       release_flow,
+    input logic                        release_queued,
+    input logic                        held_valid,
+    input flow_t                       held_flow
 );
 
   localparam int CountW = FLOW_W + 1;
@@ -93,19 +100,22 @@ module ro_ebrr_checker
 
   // Lemma 1 for the flow in service and for every credit written
   a_credit_in_service :
-  assert property (service_valid_q |-> credit_s2 <= $signed(
+  assert property (service_valid_q && !phi_bad_s2 |-> credit_s2 <= $signed(
       {1'b0, phi_s2}
   ) && credit_s2 >= credit_t'(1));
   a_credit_after_packet :
-  assert property (charge_s2 |-> credit_s2 - $signed(
+  assert property (charge_s2 && !charge_init_s2 |-> credit_s2 - $signed(
       {1'b0, fbuf_pkt_end_s3.len}
   ) >= -(MAX_PKT_LEN - 1));
   a_credit_written :
-  assert property (charge_s2 |-> charge_credit_s2 >= credit_t'(1) && charge_credit_s2 <= $signed(
+  assert property (charge_s2 && !phi_bad_s2 |-> charge_credit_s2 >= credit_t'(1) &&
+                   charge_credit_s2 <= $signed(
       {1'b0, phi_s2}
   ));
+  a_init_credit_written :
+  assert property (charge_init_s2 |-> charge_credit_s2 >= credit_t'(QUANTUM_MIN));
   a_rounds_in_range :
-  assert property (charge_s2 |-> |charge_positive_s2);
+  assert property (charge_s2 && !charge_init_s2 |-> |charge_positive_s2);
 
   // list membership
   a_queued_in_one_list :
@@ -124,6 +134,18 @@ module ro_ebrr_checker
                    (activate_valid && activate_flow == dequeue_flow &&
                     activate_list == dequeue_list) ||
                    (requeue_valid && requeue_flow == dequeue_flow && requeue_list == dequeue_list));
+
+  // quarantine
+  a_release_of_held :
+  assert property (release_valid |-> state_q[release_flow] == FLOW_QUARANTINED);
+  a_release_enqueues :
+  assert property (release_valid && release_queued |->
+                   (activate_valid && activate_flow == release_flow) ||
+                   (requeue_valid && requeue_flow == release_flow));
+  a_held_shown :
+  assert property (held_valid |-> state_q[held_flow] == FLOW_QUARANTINED);
+  a_held_not_listed :
+  assert property (held_valid |-> !member_q[held_flow]);
 
   // service
   a_one_in_service :
@@ -152,6 +174,8 @@ bind ro_ebrr ro_ebrr_checker u_ebrr_checker (
     .credit_s2              (credit_s2),
     .phi_s2                 (phi_s2),
     .charge_s2              (charge_s2),
+    .charge_init_s2         (charge_init_s2),
+    .phi_bad_s2             (phi_bad_s2),
     .charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
     .charge_positive_s2     (charge_positive_s2),
     .fbuf_pkt_end_valid_s3  (fbuf_pkt_end_valid_s3),
@@ -167,5 +191,10 @@ bind ro_ebrr ro_ebrr_checker u_ebrr_checker (
     .dequeue_valid          (ebrr_alist_dequeue_valid_s2),
     .dequeue_list           (ebrr_alist_dequeue_list_s2),
     .dequeue_flow           (alist_ebrr_dequeue_flow_s2),
-    .occupied               (alist_ebrr_occupied)
+    .occupied               (alist_ebrr_occupied),
+    .release_valid          (ebrr_flowtab_release_valid_s2),
+    .release_flow           (ebrr_flowtab_release_flow_s2),
+    .release_queued         (ebrr_flowtab_release_queued_s2),
+    .held_valid             (sched_csr_held_valid),
+    .held_flow              (sched_csr_held_flow)
 );

@@ -18,6 +18,9 @@ module ro_flowtab_checker
     input logic                     select_valid_q,
     input credit_t                  select_credit,
     input quantum_t                 select_phi,
+    input logic                     select_phi_bad,
+    input logic                     repair_found,
+    input quantum_t                 select_quantum,
     input logic                     select_fresh,
     input logic     [NUM_FLOWS-1:0] stale_q,
     input round_t                   arrival_ec,
@@ -37,6 +40,9 @@ module ro_flowtab_checker
     end
     if (activate_valid) begin
       phi_written[activate_flow] <= lookup_quantum_q;
+    end
+    if (repair_found) begin
+      phi_written[select_flow_q] <= select_quantum;
     end
     if (select_valid) begin
       select_flow_q <= select_flow;
@@ -58,7 +64,7 @@ module ro_flowtab_checker
   assert property (activate_valid && !stale_q[activate_flow] |->
                    arrival_ec == ec_written[activate_flow]);
   a_select_phi :
-  assert property (select_valid_q |-> select_phi == phi_written[select_flow_q]);
+  assert property (select_valid_q && !select_phi_bad |-> select_phi == phi_written[select_flow_q]);
   a_select_credit :
   assert property (select_valid_q && !select_fresh |->
                    select_credit == credit_written[select_flow_q]);
@@ -83,6 +89,9 @@ bind ro_flowtab ro_flowtab_checker u_flowtab_checker (
     .select_valid_q  (select_valid_q),
     .select_credit   (flowtab_ebrr_select_credit_s3),
     .select_phi      (flowtab_ebrr_select_phi_s3),
+    .select_phi_bad  (flowtab_ebrr_select_phi_bad_s3),
+    .repair_found    (repair_found_s3),
+    .select_quantum  (flowtab_ebrr_select_quantum_s3),
     .select_fresh    (flowtab_ebrr_select_fresh_s3),
     .stale_q         (stale_q),
     .arrival_ec      (flowtab_ebrr_arrival_ec_s2),

@@ -18,6 +18,8 @@ module tb_csr;
   localparam logic [15:0] ERRLOG_ENTRY = 16'h0040;
   localparam logic [15:0] ERRLOG_POP = 16'h0044;
   localparam logic [15:0] ERRLOG_CTRL = 16'h0048;
+  localparam logic [15:0] QUARANTINE_FLOW = 16'h0050;
+  localparam logic [15:0] QUARANTINE_RELEASE = 16'h0054;
   localparam logic [31:0] ID_VALUE = 32'h524F_0100;
 
   logic clk;
@@ -44,6 +46,10 @@ module tb_csr;
   quantum_t csr_sched_quantum_write_value;
   flow_t csr_sched_quantum_read_flow;
   quantum_t sched_csr_quantum_read_value;
+  logic csr_sched_release_valid;
+  flow_t csr_sched_release_flow;
+  logic sched_csr_held_valid;
+  flow_t sched_csr_held_flow;
 
   logic guard_csr_log_valid;
   err_report_t guard_csr_log_entry;
@@ -79,6 +85,10 @@ module tb_csr;
       .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
       .csr_sched_quantum_read_flow  (csr_sched_quantum_read_flow),
       .sched_csr_quantum_read_value (sched_csr_quantum_read_value),
+      .csr_sched_release_valid      (csr_sched_release_valid),
+      .csr_sched_release_flow       (csr_sched_release_flow),
+      .sched_csr_held_valid         (sched_csr_held_valid),
+      .sched_csr_held_flow          (sched_csr_held_flow),
       .guard_csr_log_valid          (guard_csr_log_valid),
       .guard_csr_log_entry          (guard_csr_log_entry),
       .guard_csr_log_count          (guard_csr_log_count),
@@ -106,6 +116,19 @@ module tb_csr;
   end
 
   assign sched_csr_quantum_read_value = quantum_table[csr_sched_quantum_read_flow];
+
+  // releases seen by the scheduler
+  int release_count;
+  flow_t release_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_count <= 0;
+    end else if (csr_sched_release_valid) begin
+      release_count <= release_count + 1;
+      release_last  <= csr_sched_release_flow;
+    end
+  end
 
   // error log stub
   err_report_t log_mem[ERRLOG_DEPTH];
@@ -271,6 +294,8 @@ module tb_csr;
     read_check(ERRLOG_ENTRY, 0);
     read_check(ERRLOG_POP, 0);
     read_check(ERRLOG_CTRL, 0);
+    read_check(QUARANTINE_FLOW, 0);
+    read_check(QUARANTINE_RELEASE, 0);
     check_counters();
     read_check(quantum_addr(0), QUANTUM_RESET);
     read_check(quantum_addr(NUM_FLOWS - 1), QUANTUM_RESET);
@@ -555,6 +580,37 @@ module tb_csr;
     end
   endtask
 
+  task automatic test_quarantine();
+    int releases;
+
+    // the lowest held flow and its valid bit
+    sched_csr_held_valid = 1'b1;
+    sched_csr_held_flow  = flow_t'(NUM_FLOWS - 1);
+    read_check(QUARANTINE_FLOW, 32'h8000_0000 | (NUM_FLOWS - 1));
+    sched_csr_held_flow = '0;
+    read_check(QUARANTINE_FLOW, 32'h8000_0000);
+    write_check(QUARANTINE_FLOW, 32'hFFFF_FFFF);
+    read_check(QUARANTINE_FLOW, 32'h8000_0000);
+    sched_csr_held_valid = 1'b0;
+    sched_csr_held_flow  = flow_t'(1);
+    read_check(QUARANTINE_FLOW, 0);
+
+    // one release pulse per accepted write, none for a flow number out of range
+    releases = release_count;
+    write_check(QUARANTINE_RELEASE, 32'(NUM_FLOWS - 1));
+    check("release pulses", 32'(release_count - releases), 1);
+    check("released flow", 32'(release_last), NUM_FLOWS - 1);
+    write_check(QUARANTINE_RELEASE, 0);
+    check("release pulses", 32'(release_count - releases), 2);
+    check("released flow", 32'(release_last), 0);
+    write_check(QUARANTINE_RELEASE, NUM_FLOWS, 1'b1);
+    write_check(QUARANTINE_RELEASE, 32'h8000_0001, 1'b1);
+    check("release pulses after errors", 32'(release_count - releases), 2);
+    read_check(QUARANTINE_RELEASE, 0);
+    read_check(16'h0058, 0, 1'b1);
+    read_check(16'h004C, 0, 1'b1);
+  endtask
+
   // random accesses to configuration registers and quanta against a plain model
   task automatic test_random();
     logic [15:0] limit_addr[4];
@@ -706,6 +762,8 @@ module tb_csr;
     log_set_overflow = 1'b0;
     guard_csr_fatal_accounting = 1'b0;
     egr_csr_fatal_link = 1'b0;
+    sched_csr_held_valid = 1'b0;
+    sched_csr_held_flow = '0;
 
     apply_reset();
     check_reset_values();
@@ -715,6 +773,7 @@ module tb_csr;
     test_irq();
     test_error_log();
     test_quanta();
+    test_quarantine();
     test_random();
     test_back_to_back();
     test_reset_in_access();

@@ -20,6 +20,7 @@ module tb_sched;
 
   logic                        clk;
   logic                        rst_n;
+  csr_cfg_t                    cfg;
 
   logic                        ing_sched_lookup_valid_s1;
   flow_t                       ing_sched_lookup_flow_s1;
@@ -41,6 +42,10 @@ module tb_sched;
   logic                        sched_guard_err_valid;
   err_report_t                 sched_guard_err;
   tm_events_t                  sched_events;
+  logic                        csr_sched_release_valid;
+  flow_t                       csr_sched_release_flow;
+  logic                        sched_csr_held_valid;
+  flow_t                       sched_csr_held_flow;
 
   logic                        flowtab_ebrr_arrival_fresh_s2;
   round_t                      flowtab_ebrr_arrival_ec_s2;
@@ -51,12 +56,17 @@ module tb_sched;
   flow_t                       ebrr_flowtab_charge_flow_s2;
   credit_t                     ebrr_flowtab_charge_credit_s2;
   round_t                      ebrr_flowtab_charge_ec_s2;
+  logic                        ebrr_flowtab_release_valid_s2;
+  flow_t                       ebrr_flowtab_release_flow_s2;
+  logic                        ebrr_flowtab_release_queued_s2;
   logic                        ebrr_flowtab_select_valid_s2;
   flow_t                       ebrr_flowtab_select_flow_s2;
   credit_t                     flowtab_ebrr_select_credit_s3;
   quantum_t                    flowtab_ebrr_select_phi_s3;
   logic                        flowtab_ebrr_select_fresh_s3;
   logic                        flowtab_ebrr_select_parity_error_s3;
+  logic                        flowtab_ebrr_select_phi_bad_s3;
+  quantum_t                    flowtab_ebrr_select_quantum_s3;
   round_t                      ebrr_flowtab_round;
   logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle;
   logic                        flowtab_ebrr_sweep_parity_error;
@@ -75,6 +85,7 @@ module tb_sched;
   ro_ebrr u_ebrr (
       .clk                                 (clk),
       .rst_n                               (rst_n),
+      .cfg                                 (cfg),
       .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
       .ing_sched_arrival_s2                (ing_sched_arrival_s2),
       .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
@@ -94,12 +105,17 @@ module tb_sched;
       .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
       .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
       .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+      .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+      .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+      .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -114,6 +130,10 @@ module tb_sched;
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
       .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
       .alist_ebrr_occupied                 (alist_ebrr_occupied),
+      .csr_sched_release_valid             (csr_sched_release_valid),
+      .csr_sched_release_flow              (csr_sched_release_flow),
+      .sched_csr_held_valid                (sched_csr_held_valid),
+      .sched_csr_held_flow                 (sched_csr_held_flow),
       .sched_guard_err_valid               (sched_guard_err_valid),
       .sched_guard_err                     (sched_guard_err),
       .sched_events                        (sched_events)
@@ -133,12 +153,17 @@ module tb_sched;
       .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
       .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
       .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+      .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+      .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+      .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -183,6 +208,14 @@ module tb_sched;
   int read_ok_percent;
   int csr_pending_flow[$];
   int csr_pending_value[$];
+  int release_queue[$];
+  // flow whose next packet ends with a double-bit error, NUM_FLOWS for the next packet of any flow
+  int ecc_flow;
+  int ecc_len;
+  logic engine_ecc;
+  logic end_ecc;
+  logic engine_phi_bad;
+  logic end_phi_bad;
 
   // model of Figure 3 with the per-cycle step order
   int model_state[NUM_FLOWS];
@@ -194,6 +227,13 @@ module tb_sched;
   int model_list[NUM_LISTS][$];
   longint model_rc;
   int model_service;
+  logic model_request[NUM_FLOWS];
+  logic model_phi_bad[NUM_FLOWS];
+  longint model_request_cycle[NUM_FLOWS];
+  int release_slack;
+  int releases_applied;
+  int release_arrival_meets;
+  int ecc_ends;
   int config_now[NUM_FLOWS];
   int config_old[NUM_FLOWS];
   longint config_cycle[NUM_FLOWS];
@@ -213,6 +253,7 @@ module tb_sched;
   localparam int StateIdle = 0;
   localparam int StateQueued = 1;
   localparam int StateService = 2;
+  localparam int StateHeld = 3;
 
   initial begin
     clk = 1'b0;
@@ -244,6 +285,9 @@ module tb_sched;
       model_ec[flow] = 0;
       model_seen[flow] = 1'b0;
       model_backlog[flow] = 0;
+      model_request[flow] = 1'b0;
+      model_request_cycle[flow] = 0;
+      model_phi_bad[flow] = 1'b0;
       config_now[flow] = QUANTUM_RESET;
       config_old[flow] = QUANTUM_RESET;
       config_cycle[flow] = -10;
@@ -260,8 +304,9 @@ module tb_sched;
   endfunction
 
   // one cycle of the model, returns the selected flow or -1
-  function automatic int model_step(logic arrival, int arrival_flow, logic charge, int charge_flow,
-                                    int charge_len, logic need);
+  function automatic int model_step(logic arrival, int arrival_flow, logic release_valid,
+                                    int release_flow, logic charge, int charge_flow, int charge_len,
+                                    logic charge_ecc, logic charge_phi_bad, logic need);
     int selected;
     selected = -1;
 
@@ -286,10 +331,46 @@ module tb_sched;
       end
     end
 
+    // release of a held flow
+    if (release_valid) begin
+      if (model_state[release_flow] != StateHeld || !model_request[release_flow]) begin
+        fail($sformatf("release of flow %0d, which is not held with a release written", release_flow
+             ));
+      end else begin
+        model_request[release_flow] = 1'b0;
+        if (model_backlog[release_flow] > 0) begin
+          model_credit[release_flow] = model_phi[release_flow];
+          model_ec[release_flow] = model_rc;
+          model_list[list_of(model_rc)].push_back(release_flow);
+          model_state[release_flow] = StateQueued;
+        end else begin
+          model_seen[release_flow]  = 1'b0;
+          model_state[release_flow] = StateIdle;
+        end
+      end
+    end
+
     // charge
     if (charge) begin
       if (charge_flow != model_service) begin
         fail($sformatf("packet end of flow %0d, model serves %0d", charge_flow, model_service));
+      end else if (charge_ecc || charge_phi_bad) begin
+        if (charge_phi_bad) begin
+          model_phi[charge_flow] = quantum_seen(charge_flow);
+        end
+        model_credit[charge_flow] = model_phi[charge_flow];
+        model_ec[charge_flow] = model_rc;
+        charge_log.push_back('{charge_flow, model_credit[charge_flow], model_ec[charge_flow],
+                             model_rc});
+        if (charge_ecc && cfg.quarantine_hold) begin
+          model_state[charge_flow] = StateHeld;
+        end else if (model_backlog[charge_flow] > 0) begin
+          model_list[list_of(model_ec[charge_flow])].push_back(charge_flow);
+          model_state[charge_flow] = StateQueued;
+        end else begin
+          model_state[charge_flow] = StateIdle;
+        end
+        model_service = -1;
       end else begin
         model_credit[charge_flow] -= charge_len;
         if (model_credit[charge_flow] < -(MAX_PKT_LEN - 1)) begin
@@ -394,11 +475,29 @@ module tb_sched;
     read_issue = engine_busy && $urandom_range(99) < read_ok_percent;
     read_tail = read_issue && engine_left == 1;
     fbuf_sched_need_s2 = !engine_busy || read_tail;
+    end_ecc = read_tail && engine_ecc;
+    end_phi_bad = read_tail && engine_phi_bad;
+    ecc_ends += int'(end_ecc);
     fbuf_pkt_end_valid_s3 = read_tail;
     fbuf_pkt_end_s3 = '0;
     if (read_tail) begin
       fbuf_pkt_end_s3.flow = flow_t'(engine_flow);
-      fbuf_pkt_end_s3.len  = len_t'(engine_len);
+      fbuf_pkt_end_s3.len = len_t'(engine_len);
+      fbuf_pkt_end_s3.stomp = end_ecc;
+      fbuf_pkt_end_s3.ecc_error = end_ecc;
+    end
+
+    csr_sched_release_valid = 1'b0;
+    csr_sched_release_flow  = '0;
+    if (release_queue.size() != 0) begin
+      int flow;
+      flow = release_queue.pop_front();
+      csr_sched_release_valid = 1'b1;
+      csr_sched_release_flow = flow_t'(flow);
+      if (model_state[flow] == StateHeld && !model_request[flow]) begin
+        model_request[flow] = 1'b1;
+        model_request_cycle[flow] = cycle;
+      end
     end
     fbuf_sched_pop_last_s2 = 1'b0;
 
@@ -454,9 +553,52 @@ module tb_sched;
       idle_need_cycles++;
     end
 
+    if (ebrr_flowtab_release_valid_s2 === 1'b1) begin
+      int flow;
+      int backlog;
+      flow = int'(ebrr_flowtab_release_flow_s2);
+      backlog = model_backlog[flow] + int'(s2_valid && s2_head.flow == flow);
+      if (!model_request[flow]) begin
+        fail($sformatf("flow %0d released without a release written", flow));
+      end else if (cycle - model_request_cycle[flow] < 2 ||
+                   cycle - model_request_cycle[flow] > 2 + release_slack) begin
+        fail($sformatf(
+             "flow %0d released %0d cycles after the write", flow, cycle - model_request_cycle[flow]
+             ));
+      end
+      if (ebrr_flowtab_release_queued_s2 !== (backlog > 0)) begin
+        fail($sformatf(
+             "flow %0d released with queued %b, backlog %0d",
+             flow,
+             ebrr_flowtab_release_queued_s2,
+             backlog
+             ));
+      end
+      releases_applied++;
+      release_arrival_meets += int'(s2_valid && s2_head.flow == flow);
+    end else if (ebrr_flowtab_release_valid_s2 !== 1'b0) begin
+      fail("release valid unknown");
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (model_request[flow] && cycle - model_request_cycle[flow] > 2 + release_slack) begin
+        fail($sformatf("release of flow %0d not applied", flow));
+        model_request_cycle[flow] = cycle;
+      end
+    end
+
     activations = fresh_log_flow.size();
-    expected =
-        model_step(s2_valid, s2_head.flow, read_tail, engine_flow, engine_len, fbuf_sched_need_s2);
+    expected = model_step(
+        s2_valid,
+        s2_head.flow,
+        ebrr_flowtab_release_valid_s2 === 1'b1,
+        int'(ebrr_flowtab_release_flow_s2),
+        read_tail,
+        engine_flow,
+        engine_len,
+        end_ecc,
+        end_phi_bad,
+        fbuf_sched_need_s2
+    );
     if (fresh_log_flow.size() != activations) begin
       if (ebrr_flowtab_activate_valid_s2 !== 1'b1) begin
         fail($sformatf("flow %0d not activated", s2_head.flow));
@@ -519,7 +661,16 @@ module tb_sched;
       engine_busy = 1'b1;
       engine_flow = int'(sched_fbuf_pop_flow_s2);
       engine_left = popped_len;
-      engine_len  = popped_len;
+      engine_len = popped_len;
+      engine_ecc = 1'b0;
+      engine_phi_bad = model_phi_bad[engine_flow];
+      model_phi_bad[engine_flow] = 1'b0;
+      if (engine_flow == ecc_flow || ecc_flow == NUM_FLOWS) begin
+        engine_ecc = 1'b1;
+        engine_len = ecc_len < popped_len ? ecc_len : popped_len;
+        engine_left = engine_len;
+        ecc_flow = -1;
+      end
     end
   endtask
 
@@ -534,10 +685,20 @@ module tb_sched;
     end
   endtask
 
+  // held flows are released so that their packets drain as well
   task automatic drain(int limit);
     int waited;
     waited = 0;
     while ((buffer_busy() || model_busy()) && waited < limit) begin
+      if (release_queue.size() == 0) begin
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+          if (model_state[flow] == StateHeld && !model_request[flow]) begin
+            release_queue.push_back(flow);
+            release_slack = 4 * NUM_FLOWS;
+            break;
+          end
+        end
+      end
       run_cycles(1);
       waited++;
     end
@@ -564,6 +725,20 @@ module tb_sched;
     read_ok_percent = 100;
     csr_pending_flow.delete();
     csr_pending_value.delete();
+    release_queue.delete();
+    ecc_flow = -1;
+    ecc_len = 0;
+    engine_ecc = 1'b0;
+    end_ecc = 1'b0;
+    engine_phi_bad = 1'b0;
+    end_phi_bad = 1'b0;
+    release_slack = 0;
+    releases_applied = 0;
+    release_arrival_meets = 0;
+    ecc_ends = 0;
+    cfg = '0;
+    csr_sched_release_valid = 1'b0;
+    csr_sched_release_flow = '0;
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       packet_queue[flow].delete();
     end
@@ -784,8 +959,11 @@ module tb_sched;
         $urandom_range(QUANTUM_MAX, QUANTUM_MIN);
   endfunction
 
-  task automatic test_random(int cycles, int single_percent, int arrival_percent, int ok_percent);
+  task automatic test_random(int cycles, int single_percent, int arrival_percent, int ok_percent,
+                             int ecc_permille = 0, logic hold = 1'b0);
     read_ok_percent = ok_percent;
+    cfg.quarantine_hold = hold;
+    release_slack = 4 * NUM_FLOWS;
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       write_quantum(flow, random_quantum());
     end
@@ -802,10 +980,28 @@ module tb_sched;
       if ($urandom_range(999) < 5 && csr_pending_flow.size() == 0) begin
         write_quantum($urandom_range(NUM_FLOWS - 1), random_quantum());
       end
+      if (ecc_flow < 0 && $urandom_range(999) < ecc_permille) begin
+        ecc_flow = NUM_FLOWS;
+        ecc_len  = $urandom_range(MAX_PKT_LEN, 1);
+      end
+      if (hold && $urandom_range(99) < 2 && release_queue.size() == 0) begin
+        int held[$];
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+          if (model_state[flow] == StateHeld && !model_request[flow]) begin
+            held.push_back(flow);
+          end
+        end
+        if (held.size() != 0 && $urandom_range(9) != 0) begin
+          release_queue.push_back(held[$urandom_range(held.size()-1)]);
+        end else begin
+          release_queue.push_back($urandom_range(NUM_FLOWS - 1));
+        end
+      end
       run_cycles(1);
     end
     drain(cycles * MAX_PKT_LEN + 1000);
-    $display("MEASURE random packets %0d idle_need_cycles %0d", pops, idle_need_cycles);
+    $display("MEASURE random packets %0d idle_need_cycles %0d ecc_ends %0d releases %0d", pops,
+             idle_need_cycles, ecc_ends, releases_applied);
   endtask
 
   // 1-flit packets from every flow in turn
@@ -824,9 +1020,12 @@ module tb_sched;
   task automatic test_parity();
     int ec_flow;
     int credit_flow;
+    int phi_flow;
     int reports;
+    int charges;
     ec_flow = 1;
     credit_flow = 2;
+    phi_flow = 3;
     add_heads(ec_flow, 1, 1, 0);
     add_heads(credit_flow, 1, 1, 0);
     drain(200);
@@ -867,6 +1066,192 @@ module tb_sched;
       fail($sformatf("credit parity error reported %0d times", reports));
     end
     drain(200);
+
+    // a damaged phi of a queued flow gives FlowInit from the configured quantum
+    write_quantum(phi_flow, QUANTUM_MIN + 2);
+    read_ok_percent = 5;
+    add_heads(0, MAX_PKT_LEN, 2, 0);
+    add_heads(phi_flow, 2, 4, 0);
+    wait_state(phi_flow, StateQueued, 400);
+    write_quantum(phi_flow, QUANTUM_MIN + 1);
+    run_cycles(3);
+    if (model_state[phi_flow] != StateQueued) begin
+      fail("flow with the damaged phi must still be queued");
+    end
+    u_flowtab.u_phi_ram.flip_bit(phi_flow, 1);
+    model_phi_bad[phi_flow] = 1'b1;
+    read_ok_percent = 100;
+    charges = charge_log.size();
+    reports = 0;
+    for (int index = 0; index < 4 * MAX_PKT_LEN + 40; index++) begin
+      run_cycles(1);
+      if (sched_guard_err_valid && sched_guard_err.flow == flow_t'(phi_flow)) begin
+        reports++;
+      end
+    end
+    drain(4000);
+    if (reports != 1) begin
+      fail($sformatf("phi parity error reported %0d times", reports));
+    end
+    for (int entry = charges; entry < charge_log.size(); entry++) begin
+      if (charge_log[entry].flow == phi_flow) begin
+        if (charge_log[entry].credit != QUANTUM_MIN + 1 ||
+            charge_log[entry].ec != charge_log[entry].rc) begin
+          fail("damaged phi must give C = configured quantum, EC = RC");
+        end
+        break;
+      end
+    end
+    if (model_phi[phi_flow] != QUANTUM_MIN + 1) begin
+      fail("phi not replaced by the configured quantum");
+    end
+  endtask
+
+  task automatic wait_state(int flow, int state, int limit);
+    int waited;
+    waited = 0;
+    while (model_state[flow] != state && waited < limit) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (model_state[flow] != state) begin
+      fail($sformatf("flow %0d did not reach state %0d", flow, state));
+    end
+  endtask
+
+  task automatic check_held(logic valid, int flow);
+    #1;
+    if (sched_csr_held_valid !== valid || (valid && sched_csr_held_flow !== flow_t'(flow))) begin
+      fail($sformatf(
+           "held flow %b %0d, expected %b %0d",
+           sched_csr_held_valid,
+           sched_csr_held_flow,
+           valid,
+           flow
+           ));
+    end
+  endtask
+
+  // a double-bit error ends the packet without a charge: C = phi, EC = RC, same list
+  task automatic test_ecc_init();
+    int backlogged;
+    int lone;
+    int index;
+    backlogged = 1;
+    lone = 2;
+    add_heads(0, MAX_PKT_LEN, 2, 0);
+    ecc_flow = backlogged;
+    ecc_len  = 1;
+    add_heads(backlogged, 2, 3, 0);
+    drain(4000);
+    index = find_charge(backlogged, 0);
+    if (index < 0 || charge_log[index].credit != QUANTUM_RESET ||
+        charge_log[index].ec != charge_log[index].rc) begin
+      fail("packet ended by a double-bit error must leave C = phi, EC = RC");
+    end
+    if (count_pops(backlogged) != 3) begin
+      fail($sformatf("%0d of 3 packets of the flow selected", count_pops(backlogged)));
+    end
+
+    ecc_flow = lone;
+    ecc_len  = MAX_PKT_LEN;
+    add_heads(lone, MAX_PKT_LEN, 1, 0);
+    drain(4000);
+    index = find_charge(lone, 0);
+    if (index < 0 || charge_log[index].credit != QUANTUM_RESET ||
+        charge_log[index].ec != charge_log[index].rc || model_state[lone] != StateIdle) begin
+      fail("idle flow after a double-bit error must be IDLE with C = phi, EC = RC");
+    end
+    add_heads(lone, 1, 2, 0);
+    drain(200);
+    if (count_pops(lone) != 3) begin
+      fail("flow not activated again after a double-bit error");
+    end
+  endtask
+
+  // with the hold set the flow stays out until its release, arrivals only join its queue
+  task automatic test_hold_release();
+    int held;
+    int other;
+    int lone;
+    int applied;
+    held = 1;
+    other = 0;
+    lone = NUM_FLOWS - 1;
+    cfg.quarantine_hold = 1'b1;
+    add_heads(other, 2, 20, 0);
+    ecc_flow = held;
+    ecc_len  = 1;
+    add_heads(held, 2, 3, 0);
+    wait_state(held, StateHeld, 400);
+    run_cycles(2);
+    check_held(1'b1, held);
+    add_heads(held, 1, 2, 0);
+    run_cycles(60);
+    if (count_pops(held) != 1 || model_backlog[held] != 4) begin
+      fail($sformatf(
+           "held flow selected %0d times with backlog %0d", count_pops(held), model_backlog[held]));
+    end
+
+    // a release of a flow that is not held has no effect
+    release_queue.push_back(other);
+    run_cycles(4);
+    check_held(1'b1, held);
+
+    // a second held flow without backlog, the register shows the lower number
+    ecc_flow = lone;
+    ecc_len  = 1;
+    add_heads(lone, 1, 1, 0);
+    wait_state(lone, StateHeld, 400);
+    run_cycles(2);
+    check_held(1'b1, held < lone ? held : lone);
+
+    applied = releases_applied;
+    release_queue.push_back(held);
+    run_cycles(1);
+    check_held(1'b1, lone);
+    run_cycles(2);
+    if (releases_applied != applied + 1 || model_state[held] == StateHeld) begin
+      fail("release of a backlogged flow not applied two cycles after the write");
+    end
+    release_queue.push_back(lone);
+    run_cycles(3);
+    check_held(1'b0, 0);
+    if (releases_applied != applied + 2 || model_state[lone] != StateIdle) begin
+      fail("release of a flow without backlog must leave it IDLE");
+    end
+    drain(4000);
+    if (count_pops(held) != 5) begin
+      fail($sformatf("%0d of 5 packets of the held flow selected", count_pops(held)));
+    end
+    add_heads(lone, 1, 1, 0);
+    drain(200);
+    if (fresh_log_value[$] !== 1'b1) begin
+      fail("flow released without backlog must be activated with a fresh quantum");
+    end
+  endtask
+
+  // the arrival is applied first, so the released flow has backlog and is enqueued
+  task automatic test_release_arrival();
+    int flow;
+    flow = 2 % NUM_FLOWS;
+    cfg.quarantine_hold = 1'b1;
+    ecc_flow = flow;
+    ecc_len = 1;
+    add_heads(flow, 3, 1, 0);
+    wait_state(flow, StateHeld, 400);
+    run_cycles(2);
+    release_queue.push_back(flow);
+    run_cycles(1);
+    add_heads(flow, 1, 1, 0);
+    run_cycles(2);
+    if (release_arrival_meets != 1) begin
+      fail("release and arrival did not meet in one cycle");
+    end
+    drain(200);
+    if (count_pops(flow) != 2) begin
+      fail($sformatf("%0d of 2 packets selected", count_pops(flow)));
+    end
   endtask
 
   task automatic run_test(string name);
@@ -884,6 +1269,11 @@ module tb_sched;
       "parity": test_parity();
       "random": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 70, 85);
       "random_single": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 100, 100, 100);
+      "ecc_init": test_ecc_init();
+      "hold_release": test_hold_release();
+      "release_arrival": test_release_arrival();
+      "random_ecc": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 70, 85, 20);
+      "random_hold": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 80, 90, 20, 1'b1);
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == errors_before) begin
@@ -918,7 +1308,12 @@ module tb_sched;
           "flood",
           "parity",
           "random",
-          "random_single"
+          "random_single",
+          "ecc_init",
+          "hold_release",
+          "release_arrival",
+          "random_ecc",
+          "random_hold"
       };
       foreach (names[index]) begin
         run_test(names[index]);
