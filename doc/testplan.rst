@@ -78,8 +78,7 @@ Tests
    * - ``random_errors``
      - the random load with long credit stalls, a small cap, a lowered ``MAX_PKT_LEN``, parity
        errors, head-less runs and a crossbar that ignores xoff at times
-     - fails in the reference model, which still expects the rest of a poisoned packet (known
-       issue)
+     - passes
    * - ``credit_zero``
      - a packet that brings C to exactly 0 moves the flow to the next round, one flit less keeps
        it in the round
@@ -116,7 +115,7 @@ Tests
      - passes
    * - ``parity``
      - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
-     - fails in the reference model, as ``random_errors`` (known issue)
+     - passes
    * - ``headless``
      - head-less runs at an idle port and after a reset in mid-packet, one log entry per run
      - passes
@@ -189,7 +188,8 @@ Tests
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
-     - passes
+     - fails in the reference model's scheduling check after a double-bit end in about half the
+       seeds, because the scheduler does not give the flow its fresh quantum yet (known issue)
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go
@@ -216,7 +216,7 @@ Tests
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
-     - passes
+     - fails as ``ecc_double`` (known issue), the testbench's own checks and figures pass
 
 Measured results
 ----------------
@@ -428,15 +428,16 @@ stored flit. When no packet ends early by the time the buffer has drained, the f
 have landed in a free entry and the test tries again, up to six times. The scrub is switched off
 in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
-The reference model does not follow packets that the port ends early, so it is switched off in
-``poison``, ``stall_timeout``, ``ecc_double``, ``ecc_double_hold`` and ``recovery``. There the
-testbench's own checks apply: data and order of every packet, the link layer and the counters.
-Early ends are accepted only where a test expects them. The watchdog flit must follow the last
+The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
+``ecc_double``, ``ecc_double_hold``, ``scrub`` and ``recovery``) it is told so, and then accepts an
+early end that no port event explains. The testbench also checks early ends itself and accepts
+them only where a test expects them. The watchdog flit must follow the last
 flit that arrived, carry zero data and leave 32 to 48 cycles after the previous flit of its
 packet with ``STALL_LIMIT`` at 40. A double-bit fault may stomp flit k and end the packet there,
 or stomp flit k and end it with flit k+1. After an early end the rest of a packet that is still
-arriving must be discarded at intake, and the testbench then leaves ``flit_in`` and ``pkt_in``
-unchecked, because the specification does not say whether the rest counts as stored.
+arriving must be discarded at intake. The intake is cut when the last flit is read, 3 cycles
+before the link shows the end, so the testbench leaves ``flit_in`` and ``pkt_in`` unchecked when
+the packet's last transfer came less than 8 cycles before its end on the link.
 
 Not covered
 -----------

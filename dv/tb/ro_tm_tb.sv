@@ -3198,6 +3198,9 @@ module ro_tm_tb;
     void'($urandom(int'(seed)));
     model = new();
     if (verbose) model.set_verbose(1);
+    // early ends that no port event explains are accepted where the buffer RAM is damaged
+    if (test_name inside {"ecc_single", "ecc_double", "ecc_double_hold", "scrub", "recovery"})
+      model.set_fault_injection(1'b1);
 
     // every port input driven from the start, and a falling reset edge before the first clock edge
     rst_n = 1'b1;
@@ -3236,8 +3239,7 @@ module ro_tm_tb;
     replay_counts_exact = 1'b0;
     grfb_count = 0;
     for (int f = 0; f < NUM_FLOWS; f++) grfb_slot[f] = NoPacket;
-    model_on = !(test_name inside {"poison", "stall_timeout", "ecc_double", "ecc_double_hold",
-                                   "recovery"});
+    model_on = 1'b1;
     xbar_pause_serial = -1;
     xbar_pause_index = 0;
     poison_exact = 1'b1;
