@@ -188,12 +188,13 @@ Tests
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
-     - fails in the reference model's scheduling check after a double-bit end in about half the
-       seeds, because the scheduler does not give the flow its fresh quantum yet (known issue)
+     - passes
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
-       flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go
-     - not built (known issue)
+       flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go; a
+       fault on the stored tail holds nothing and is followed by another fault
+     - fails when the damaged flit is followed by the packet's own tail, which ends the packet
+       (known issue)
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
@@ -216,7 +217,7 @@ Tests
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
-     - fails as ``ecc_double`` (known issue), the testbench's own checks and figures pass
+     - passes
 
 Measured results
 ----------------

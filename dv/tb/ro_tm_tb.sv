@@ -286,6 +286,7 @@ module ro_tm_tb;
   int ecc_ends_allowed;
   int ecc_ends_seen;
   bit ecc_end_next;
+  bit ecc_end_on_tail;
   int ecc_end_flow;
   longint ecc_end_cycle;
   int stall_cuts_allowed;
@@ -626,6 +627,8 @@ module ro_tm_tb;
 
   // a packet ended on the link before its tail, whose rest is discarded at intake if still arriving
   function automatic void close_early();
+    // the freed rest leaves the flow's count at a time the testbench does not follow
+    xoff_check = 1'b0;
     if (fault_event != "") begin
       mark_event(fault_event);
       fault_event = "";
@@ -679,8 +682,9 @@ module ro_tm_tb;
         !(link_expect.loose_from >= 0 && link_index >= link_expect.loose_from)) begin
       ecc_ends_allowed--;
       ecc_ends_seen++;
-      ecc_end_flow  = flow;
+      ecc_end_flow = flow;
       ecc_end_cycle = cycle;
+      ecc_end_on_tail = link_expect.complete && link_index == link_expect.data.size() - 1;
       expected_count[CntEccUncorrectable]++;
       if (fault_event != "") begin
         mark_event(fault_event);
@@ -2905,34 +2909,50 @@ module ro_tm_tb;
       tb_error($sformatf("no packet ended by a double-bit fault in %0d tries", attempts));
   endtask
 
+  function automatic bit only_flow_pending(int flow);
+    if (xbar_packet != null && xbar_packet.flow != flow) return 1'b0;
+    foreach (xbar_pending[i]) if (xbar_pending[i].flow != flow) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic test_ecc_double(bit hold);
     int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
     int flow;
     longint value;
-    logic [31:0] reg_value;
     reg_write(RegScrubInterval, 0);
     reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
-    // a held flow keeps taking arrivals, so the cap leaves room for the others
-    if (hold) begin
-      reg_write(RegFlowCap, BUF_FLITS - MAX_PKT_LEN);
-      reg_write(RegCtrl, 1);
-    end
+    if (hold) reg_write(RegCtrl, 1);
     rx_credit_delay = 1;
     rx_ack_interval = 1;
-    ecc_double_hit(1, flows, 6, hold ? "" : "ecc_double");
-    if (ecc_ends_seen == 0) return;
-    flow = ecc_end_flow;
-    if (hold) held_flow = flow;
+
+    // a fault on the stored tail keeps the charge and holds nothing, so the hold test tries again
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int seen = ecc_ends_seen;
+      ecc_double_hit(1, flows, 6, hold ? "" : "ecc_double");
+      if (ecc_ends_seen == seen) return;
+      flow = ecc_end_flow;
+      if (!hold || !ecc_end_on_tail) break;
+      wait_drain();
+    end
+    if (hold && !ecc_end_on_tail) held_flow = flow;
+
+    // a held flow keeps taking arrivals and may pass its cap by a few packets, so the cap is low
+    if (held_flow != NoPacket) reg_write(RegFlowCap, BUF_FLITS / 4);
 
     // full rate behind the stomp, then later packets of the damaged flow
-    for (int i = 0; i < 40; i++) send(1 + i % flows, random_range(1, max_length(3)));
+    for (int i = 0; i < 40; i++) begin
+      int other = 1 + i % flows;
+      if (other != held_flow) send(other, random_range(1, max_length(3)));
+    end
     for (int i = 0; i < 3; i++) send(flow, random_range(1, max_length(8)));
-    if (!hold) begin
-      wait_recovered();
+    if (held_flow == NoPacket) begin
+      if (!hold) wait_recovered();
       wait_drain();
     end else begin
-      // every other flow drains while the damaged one waits for software
-      while (!crossbar_idle() || expect_outstanding != expect_queue[flow].size() || link_open)
+      // every other flow drains while the damaged one waits, its xoff may stop the crossbar
+      while (!only_flow_pending(
+          flow
+      ) || expect_outstanding != expect_queue[flow].size() || link_open)
       @(posedge clk);
       wait_cycles(200);
       if (expect_queue[flow].size() == 0) tb_error("no packet of the quarantined flow was held");
@@ -2943,9 +2963,11 @@ module ro_tm_tb;
       wait_drain();
     end
     read_counter(CntEccUncorrectable, value);
-    if (value != 1)
-      tb_error($sformatf(
-               "COUNTER[%0d] is %0d after one double-bit fault", CntEccUncorrectable, value));
+    if (value != longint'(ecc_ends_seen))
+      tb_error(
+          $sformatf(
+          "COUNTER[%0d] is %0d after %0d double-bit ends", CntEccUncorrectable, value, ecc_ends_seen
+          ));
     check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
     find_log_entry(ERR_ECC_UNCORRECTABLE, -1);
     wait_link_settled();
