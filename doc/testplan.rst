@@ -130,7 +130,8 @@ Tests
      - passes
    * - ``registers``
      - reset values, read and write, read-only writes, out-of-range and unmapped or unaligned
-       accesses, counter clear, error log overflow and pop, irq and W1C, cap 0
+       accesses, counter clear, error log overflow and pop, irq and W1C, cap 0, a release of a
+       flow that is not held and of a flow number out of range
      - passes
    * - ``reset_traffic``
      - resets in mid-traffic of 1 to 5 cycles, then traffic again

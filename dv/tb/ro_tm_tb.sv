@@ -2142,6 +2142,8 @@ module ro_tm_tb;
     reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
     reg_check(RegErrlogPop, 0, "ERRLOG_POP");
     reg_check(RegErrlogCtrl, 0, "ERRLOG_CTRL");
+    reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+    reg_check(RegQuarantineRelease, 0, "QUARANTINE_RELEASE");
     for (int i = 0; i < NUM_COUNTERS; i++) reg_check(counter_addr(i), 0, "COUNTER");
     for (int i = 0; i < 8; i++) begin
       int flow = (i < 4) ? i : random_range(0, NUM_FLOWS - 1);
@@ -2190,6 +2192,13 @@ module ro_tm_tb;
     reg_check(RegStatus, 0, "STATUS");
     reg_write(RegErrlogEntry, 32'hFFFF_FFFF);
     reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    reg_write(RegQuarantineFlow, 32'hFFFF_FFFF);
+    reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+
+    // releasing a flow that is not held does nothing, a number past the last flow is refused
+    reg_write(RegQuarantineRelease, word(NUM_FLOWS - 1));
+    reg_write(RegQuarantineRelease, word(NUM_FLOWS), 1'b1);
+    reg_write(RegQuarantineRelease, 32'h8000_0000, 1'b1);
 
     // out of range values keep the register
     reg_write(RegFlowCap, BUF_FLITS / 2);
