@@ -17,7 +17,8 @@ module ro_csr_checker
     input logic                   csr_sched_quantum_write_valid,
     input quantum_t               csr_sched_quantum_write_value,
     input logic                   csr_guard_log_pop,
-    input logic                   csr_guard_log_clear_overflow
+    input logic                   csr_guard_log_clear_overflow,
+    input logic                   csr_sched_release_valid
 );
 
   // bus protocol seen from the requester
@@ -126,6 +127,12 @@ module ro_csr_checker
       csr_guard_log_clear_overflow |=> !csr_guard_log_clear_overflow;
   endproperty
 
+  // a release leaves with the response of its own write
+  property p_release_with_write;
+    @(posedge clk) disable iff (!rst_n)
+      csr_sched_release_valid |-> pready && pwrite && !pslverr && paddr == 16'h0054;
+  endproperty
+
   a_irq_matches :
   assert property (p_irq_matches)
   else $error("irq does not match status and enable");
@@ -141,6 +148,10 @@ module ro_csr_checker
   a_clear_single :
   assert property (p_clear_single)
   else $error("overflow clear held for two cycles");
+
+  a_release_with_write :
+  assert property (p_release_with_write)
+  else $error("release without a completed write to QUARANTINE_RELEASE");
 
 endmodule
 
@@ -161,5 +172,6 @@ bind ro_csr ro_csr_checker u_ro_csr_checker (
     .csr_sched_quantum_write_valid(csr_sched_quantum_write_valid),
     .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
     .csr_guard_log_pop            (csr_guard_log_pop),
-    .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow)
+    .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
+    .csr_sched_release_valid      (csr_sched_release_valid)
 );
