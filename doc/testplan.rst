@@ -190,6 +190,11 @@ Tests
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
      - passes
+   * - ``ecc_double_arriving``
+     - four double-bit faults while a long packet has stopped arriving behind a held link, until
+       one ends that packet: its rest is discarded at intake, the flow's next packets and every
+       other packet intact
+     - passes
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go; a
@@ -431,8 +436,8 @@ have landed in a free entry and the test tries again, up to six times. The scrub
 in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
-``ecc_double``, ``ecc_double_hold``, ``scrub`` and ``recovery``) it is told so, and then accepts an
-early end that no port event explains. The testbench also checks early ends itself and accepts
+``scrub``, ``recovery`` and the ``ecc_double`` tests) it is told so, and then accepts an early end
+that no port event explains. The testbench also checks early ends itself and accepts
 them only where a test expects them. The watchdog flit must follow the last
 flit that arrived, carry zero data and leave 32 to 48 cycles after the previous flit of its
 packet with ``STALL_LIMIT`` at 40. A double-bit fault may stomp flit k and end the packet there,

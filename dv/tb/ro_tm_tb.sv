@@ -287,6 +287,7 @@ module ro_tm_tb;
   int ecc_ends_seen;
   bit ecc_end_next;
   bit ecc_end_on_tail;
+  int ends_while_arriving;
   int ecc_end_flow;
   longint ecc_end_cycle;
   int stall_cuts_allowed;
@@ -639,6 +640,7 @@ module ro_tm_tb;
       count_known[CntPktIn]  = 1'b0;
     end
     if (intake_expect != link_expect || !intake_open || intake_drop) return;
+    ends_while_arriving++;
     intake_drop = 1'b1;
     intake_expect = null;
     count_known[CntFlitIn] = 1'b0;
@@ -2983,6 +2985,42 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // the damaged packet is still arriving, so its rest must be discarded at intake
+  task automatic test_ecc_double_arriving();
+    int faults = 4;
+    int pause_at = MAX_PKT_LEN * 15 / 16;
+    tb_packet packet;
+    reg_write(RegScrubInterval, 0);
+    rx_credit_delay = 1;
+    for (int attempt = 0; attempt < 40 && ends_while_arriving == 0; attempt++) begin
+      freeze_link(0);
+      packet = new_packet(1, MAX_PKT_LEN);
+      xbar_pause_serial = packet.serial;
+      xbar_pause_index = pause_at;
+      queue_packet(packet);
+      while (!(xbar_paused() && !xbar_valid)) @(posedge clk);
+      wait_cycles(4);
+      ecc_ends_allowed = faults;
+      for (int i = 0; i < faults; i++) inject_double();
+      rx_hold = 1'b0;
+      wait_cycles(2 * MAX_PKT_LEN + LINK_CREDITS + 40);
+      xbar_pause_serial = -1;
+      send(1, random_range(1, max_length(4)));
+      send(2, random_range(1, max_length(4)));
+      wait_drain();
+      ecc_ends_allowed = 0;
+      flipped_entries.delete();
+    end
+    $display("MEASURE ecc_double_arriving %0d ends, %0d while the packet arrived", ecc_ends_seen,
+             ends_while_arriving);
+    if (ends_while_arriving == 0) tb_error("no double-bit fault hit a packet that was arriving");
+    for (int i = 0; i < 4; i++) send(1 + i % 2, random_range(1, max_length(8)));
+    wait_drain();
+    expected_count[CntEccUncorrectable] = longint'(ecc_ends_seen);
+    wait_link_settled();
+    check_counters();
+  endtask
+
   task automatic test_poison();
     tb_packet packet;
     reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
@@ -3230,7 +3268,8 @@ module ro_tm_tb;
     model = new();
     if (verbose) model.set_verbose(1);
     // early ends that no port event explains are accepted where the buffer RAM is damaged
-    if (test_name inside {"ecc_single", "ecc_double", "ecc_double_hold", "scrub", "recovery"})
+    if (test_name inside {"ecc_single", "ecc_double", "ecc_double_hold", "ecc_double_arriving",
+                          "scrub", "recovery"})
       model.set_fault_injection(1'b1);
 
     // every port input driven from the start, and a falling reset edge before the first clock edge
@@ -3277,6 +3316,7 @@ module ro_tm_tb;
     ecc_ends_allowed = 0;
     ecc_ends_seen = 0;
     ecc_end_next = 1'b0;
+    ends_while_arriving = 0;
     stall_cuts_allowed = 0;
     stall_cuts_seen = 0;
     fault_event = "";
@@ -3446,6 +3486,10 @@ module ro_tm_tb;
       "ecc_double_hold": begin
         cycle_limit = 60_000;
         test_ecc_double(1'b1);
+      end
+      "ecc_double_arriving": begin
+        cycle_limit = 100_000;
+        test_ecc_double_arriving();
       end
       "poison": begin
         cycle_limit = 40_000;
