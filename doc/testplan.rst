@@ -437,14 +437,14 @@ in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``recovery`` and the ``ecc_double`` tests) it is told so, and then accepts an early end
-that no port event explains. The testbench also checks early ends itself and accepts
-them only where a test expects them. The watchdog flit must follow the last
-flit that arrived, carry zero data and leave 32 to 48 cycles after the previous flit of its
-packet with ``STALL_LIMIT`` at 40. A double-bit fault may stomp flit k and end the packet there,
-or stomp flit k and end it with flit k+1. After an early end the rest of a packet that is still
-arriving must be discarded at intake. The intake is cut when the last flit is read, 3 cycles
-before the link shows the end, so the testbench leaves ``flit_in`` and ``pkt_in`` unchecked when
-the packet's last transfer came less than 8 cycles before its end on the link.
+that no port event explains. The testbench also checks early ends itself and accepts them only where
+a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
+leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
+fault may stomp flit k and end the packet there, or stomp flit k and end it with flit k+1. After an
+early end the rest of a packet that is still arriving must be discarded at intake. The intake is cut
+when the last flit is read, 3 cycles before the link shows the end, so the testbench leaves
+``flit_in`` and ``pkt_in`` unchecked when the packet's last transfer came less than 8 cycles before
+its end on the link.
 
 Not covered
 -----------
