@@ -512,11 +512,11 @@ charged for the flits it sent, the ending flit included, except after a double-b
   ``stomp`` set.
 * After a double-bit error on flit k of a packet, the packet ends with flit k, or with flit k+1 of
   the same packet when that flit was read in the cycle after flit k. The last flit has ``tail`` and
-  ``stomp`` set. The scheduler sees this end in the cycle after flit k was read. The flow is not
+  ``stomp`` set. The scheduler sees this end two cycles after flit k was read. The flow is not
   charged. It gets a fresh quantum (C = phi, EC = RC) and returns to the lists with the rest of its
-  queue intact. When flit k is the packet's own tail, the packet has already been charged in the
-  cycle of that read, so the tail only gets ``stomp`` set, the charge stands and no fresh quantum
-  is given. This is the flow's quarantine: it takes the flow out of scheduling for the
+  queue intact. When the packet's tail was read before that, as flit k or as flit k+1 read in the
+  cycle after flit k, the packet has already been charged, so the tail only gets ``stomp`` set, the
+  charge stands, no fresh quantum is given and the flow is not held. This is the flow's quarantine: it takes the flow out of scheduling for the
   one packet only, and its arrivals are accepted throughout. With CTRL.QUARANTINE_HOLD set the flow
   instead stays out of scheduling until software writes its number to QUARANTINE_RELEASE.
 * A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
@@ -536,9 +536,10 @@ charged for the flits it sent, the ending flit included, except after a double-b
   flits stored so far, then loses the flits released. The later flits of that packet are discarded
   at intake and change no count.
 
-The stall watchdog, the end of a packet at its poisoned or double-bit flit, the freeing of the rest
-and the quarantine hold are not built yet. Today a poisoned or double-bit flit is sent with
-``stomp`` set and the rest of its packet is sent as well.
+The added flit of the stall watchdog is not a stored flit, so it does not count in ``flit_in`` or
+``pkt_in``. When the packet ends at flit k+1, flit k leaves as it is and only flit k+1 carries
+``stomp``. A packet cut while it is still arriving counts its stored flits in ``flit_in`` and, once,
+in ``pkt_in``.
 
 Registers
 ---------
@@ -650,6 +651,7 @@ Writes to read-only registers are ignored without error.
        both enqueue a flow in each cycle, and several releases are applied in flow order, one every
        two cycles. An arrival of the flow in the cycle in which its release is applied is taken
        first, so the flow is enqueued.
+   * - 0x0100 + 4i
      - COUNTER[i]
      - RO, write clears
      - 0
