@@ -394,9 +394,11 @@ cycle the following steps are applied in order, each seeing the result of the on
    its head leaves the list, its oldest packet is taken and the flow becomes IN_SERVICE.
 
 RC > EC is taken in serial order: RC > EC when (RC - EC) mod 2^RC_W lies in 1 .. 2^(RC_W-1) - 1.
-A flow whose EC falls more than 2^(RC_W-1) - q rounds behind RC must still be judged stale. The
-aging sweep that guarantees this (a stale flag set for every IDLE flow whose EC is behind RC, each
-flow visited at least once every 4,096 cycles) is not built yet and is listed as a known issue.
+A flow whose EC falls more than 2^(RC_W-1) - q rounds behind RC must still be judged stale. An
+aging sweep guarantees this. It visits one flow a cycle, so every flow once in ``NUM_FLOWS``
+cycles, and marks an IDLE flow stale when RC > EC. RC advances by at most q - 1 rounds a cycle, so
+a flow is visited before its EC can fall 2^(RC_W-1) - q rounds behind (3,584 of 32,760 rounds at
+full size, 12 of 12 at the proof size). A stale flow is fresh at its next activation.
 
 A selected packet's head is read in the cycle after the selection at the earliest, and leaves on
 the link 3 cycles after it is read. A lone flow sending 1-flit packets is charged and selected again
