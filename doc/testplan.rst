@@ -189,18 +189,19 @@ Tests
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
-     - passes
+     - fails when flit k+1 ends the packet, because flit k still carries ``stomp`` (known
+       issue)
    * - ``ecc_double_arriving``
      - four double-bit faults while a long packet has stopped arriving behind a held link, until
        one ends that packet: its rest is discarded at intake, the flow's next packets and every
        other packet intact
-     - passes
+     - fails, the cut packet is not counted in ``pkt_in`` (known issue)
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go; a
        fault on the stored tail holds nothing and is followed by another fault
-     - fails when the damaged flit is followed by the packet's own tail, which ends the packet
-       (known issue)
+     - fails as ``ecc_double``, and the top-level checker's membership assertion fires
+       while a flow is held (known issue)
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
@@ -210,7 +211,8 @@ Tests
      - the crossbar stops mid-packet with ``STALL_LIMIT`` at 40: the added flit, the discarded
        rest, counter, log, interrupt and the flow's count; then the link held for credits for
        800 cycles fires nothing
-     - passes (the added flit leaves 41 to 43 cycles after the previous flit)
+     - fails, the cut packet is not counted in ``pkt_in`` (known issue); the added flit
+       leaves 41 to 43 cycles after the previous flit
    * - ``nak_limit``
      - every copy of one flit damaged with ``NAK_LIMIT`` at 2: the flit is sent three times, the
        link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and the log; a reset brings the
@@ -223,7 +225,7 @@ Tests
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
-     - passes
+     - fails as ``ecc_double`` and ``stall_timeout`` (known issue), figures measured
 
 Measured results
 ----------------
@@ -440,11 +442,11 @@ The reference model runs in every test. In the tests that damage the buffer RAM 
 that no port event explains. The testbench also checks early ends itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
-fault may stomp flit k and end the packet there, or stomp flit k and end it with flit k+1. After an
-early end the rest of a packet that is still arriving must be discarded at intake. The intake is cut
-when the last flit is read, 3 cycles before the link shows the end, so the testbench leaves
-``flit_in`` and ``pkt_in`` unchecked when the packet's last transfer came less than 8 cycles before
-its end on the link.
+fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1
+ends the packet. After an early end the rest of a packet that is still arriving must be discarded at
+intake, and the packet counts once in ``pkt_in``. The intake is cut when the last flit is read, 3
+cycles before the link shows the end, so the testbench leaves ``flit_in`` and ``pkt_in`` unchecked
+when the packet's last transfer came less than 8 cycles before its end on the link.
 
 Not covered
 -----------

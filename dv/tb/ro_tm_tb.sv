@@ -641,19 +641,37 @@ module ro_tm_tb;
     end
     if (intake_expect != link_expect || !intake_open || intake_drop) return;
     ends_while_arriving++;
-    intake_drop = 1'b1;
+    expected_count[CntPktIn]++;
+    intake_drop   = 1'b1;
     intake_expect = null;
-    count_known[CntFlitIn] = 1'b0;
-    count_known[CntPktIn] = 1'b0;
+  endfunction
+
+  function automatic void note_ecc_end(int flow, string how);
+    ecc_ends_allowed--;
+    ecc_ends_seen++;
+    ecc_end_flow  = flow;
+    ecc_end_cycle = cycle;
+    expected_count[CntEccUncorrectable]++;
+    if (fault_event != "") begin
+      mark_event(fault_event);
+      fault_event = "";
+    end
+    $display("%0d double-bit fault on flit %0d of %0d, flow %0d packet %0d, %s", cycle, link_index,
+             link_expect.data.size(), flow, link_expect.serial, how);
   endfunction
 
   // early ends of the watchdog and of a double-bit error, judged before the normal checks
   function automatic bit fault_end_flit(int flow);
+    bit in_packet = link_index < link_expect.data.size() &&
+        !(link_expect.loose_from >= 0 && link_index >= link_expect.loose_from);
+
+    // flit k+1 ends the packet, and a stored tail there keeps its charge
     if (ecc_end_next) begin
       ecc_end_next = 1'b0;
+      ecc_end_on_tail = link_expect.complete && link_index == link_expect.data.size() - 1;
       if (!(link_flit.tail && link_flit.stomp))
         tb_error($sformatf(
-                 "flow %0d packet %0d: flit %0d after a stomped flit without tail and stomp",
+                 "flow %0d packet %0d: flit %0d after a damaged flit without tail and stomp",
                  flow,
                  link_expect.serial,
                  link_index
@@ -677,26 +695,31 @@ module ro_tm_tb;
       close_early();
       return 1'b1;
     end
+    if (ecc_ends_allowed == 0 || !in_packet) return 1'b0;
 
-    // an uncorrectable flit is stomped and ends the packet, or the flit read after it does
-    if (ecc_ends_allowed > 0 && link_index < link_expect.data.size() && link_flit.stomp &&
-        !link_expect.stomp[link_index] &&
-        !(link_expect.loose_from >= 0 && link_index >= link_expect.loose_from)) begin
-      ecc_ends_allowed--;
-      ecc_ends_seen++;
-      ecc_end_flow = flow;
-      ecc_end_cycle = cycle;
+    // the damaged flit ends the packet itself with tail and stomp
+    if (link_flit.stomp && !link_expect.stomp[link_index]) begin
       ecc_end_on_tail = link_expect.complete && link_index == link_expect.data.size() - 1;
-      expected_count[CntEccUncorrectable]++;
-      if (fault_event != "") begin
-        mark_event(fault_event);
-        fault_event = "";
+      if (link_flit.tail) begin
+        note_ecc_end(flow, "ends the packet");
+        close_early();
+      end else begin
+        tb_error($sformatf(
+                 "flow %0d packet %0d: flit %0d stomped without tail",
+                 flow,
+                 link_expect.serial,
+                 link_index
+                 ));
+        note_ecc_end(flow, "the next flit ends it");
+        ecc_end_next = 1'b1;
       end
-      $display("%0d double-bit stomp on flit %0d of %0d, flow %0d packet %0d, %s", cycle,
-               link_index, link_expect.data.size(), flow, link_expect.serial,
-               link_flit.tail ? "ends the packet" : "the next flit ends it");
-      if (link_flit.tail) close_early();
-      else ecc_end_next = 1'b1;
+      return 1'b1;
+    end
+
+    // the damaged flit leaves as it is and the next one ends the packet
+    if (!link_flit.stomp && !link_flit.tail && link_flit.data !== link_expect.data[link_index]) begin
+      note_ecc_end(flow, "the next flit ends it");
+      ecc_end_next = 1'b1;
       return 1'b1;
     end
     return 1'b0;
@@ -2913,6 +2936,7 @@ module ro_tm_tb;
       rx_hold = 1'b0;
       while (ecc_ends_seen == seen && !(crossbar_idle() && expect_outstanding == 0 && !link_open))
       @(posedge clk);
+      while (ecc_end_next) @(posedge clk);
       ecc_ends_allowed = 0;
       fault_event = "";
     end
