@@ -273,10 +273,12 @@ unacknowledged, no replay runs and no acknowledge is accepted. It restarts from 
 cycle. A replay from o starts in the cycle in which the timer has reached ``REPLAY_TIMEOUT`` or
 more (a smaller value written while the timer runs takes effect at once), and it
 is counted (``replay_timeout``) and logged (type 12, o in the information field). A
-``REPLAY_TIMEOUT`` of 0 turns the timer off. The timeout should exceed 64 cycles (the round trip
-of 48 cycles plus the receiver's longest ACK delay), because a shorter one resends flits that are
-still being acknowledged. With a low ``NAK_LIMIT`` such spurious replays can declare a healthy link
-broken.
+``REPLAY_TIMEOUT`` of 0 turns the timer off. Any other value is at least 64, the longest time from
+a flit leaving to its ACK reaching the port, and a write of 1 to 63 is refused. A shorter timeout
+would resend flits that are still being acknowledged, and with a low ``NAK_LIMIT`` such replays
+could declare a healthy link broken. The reset value of 96 bounds the recovery when a damaged
+flit and its NAK are both lost. The last ACK then reaches the port at most 64 cycles after the
+damaged flit left, and the first replayed flit leaves at most 166 cycles after it.
 
 Every replay start is counted (``replay``). A replay that starts from the same sequence number as
 the previous replay, with no ACK accepted in between, is a repeat, whether a NAK or the timer
@@ -609,8 +611,8 @@ Writes to read-only registers are ignored without error.
    * - 0x002C
      - REPLAY_TIMEOUT
      - RW
-     - 256
-     - bits 15:0, replay timeout in cycles
+     - 96
+     - bits 15:0, replay timeout in cycles, 0 (timer off) or 64 to 65,535
    * - 0x0030
      - SCRUB_INTERVAL
      - RW

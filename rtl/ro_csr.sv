@@ -45,6 +45,10 @@ module ro_csr
   localparam int LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int NAK_LIMIT_W = $bits(cfg.nak_limit);
 
+  // An acknowledge can reach the port 64 cycles after its flit left, so a shorter nonzero timeout
+  // is refused. It would resend flits still being acknowledged and can break a healthy link.
+  localparam int REPLAY_TIMEOUT_MIN = 64;
+
   // register map
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_CTRL = 16'h0004;
@@ -210,8 +214,12 @@ module ro_csr
       SEL_NONE:               write_error = 1'b1;
       SEL_FLOW_CAP:           write_error = pwdata > 32'(BUF_FLITS);
       SEL_MAX_PKT_LEN:        write_error = pwdata == '0 || pwdata > 32'(MAX_PKT_LEN);
-      SEL_STALL_LIMIT, SEL_REPLAY_TIMEOUT, SEL_SCRUB_INTERVAL: begin
+      SEL_STALL_LIMIT, SEL_SCRUB_INTERVAL: begin
         write_error = |pwdata[31:LIMIT_W];
+      end
+      SEL_REPLAY_TIMEOUT: begin
+        write_error = (pwdata != '0)
+            && ((pwdata < 32'(REPLAY_TIMEOUT_MIN)) || (|pwdata[31:LIMIT_W]));
       end
       SEL_NAK_LIMIT:          write_error = |pwdata[31:NAK_LIMIT_W];
       SEL_QUARANTINE_RELEASE: write_error = pwdata >= 32'(NUM_FLOWS);

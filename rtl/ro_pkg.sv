@@ -57,7 +57,7 @@ package ro_pkg;
   // register reset values
   localparam int FLOW_CAP_RESET = BUF_FLITS;
   localparam int STALL_LIMIT_RESET = 4096;
-  localparam int REPLAY_TIMEOUT_RESET = 256;
+  localparam int REPLAY_TIMEOUT_RESET = 96;
   localparam int SCRUB_INTERVAL_RESET = 64;
   localparam int NAK_LIMIT_RESET = 8;
 

@@ -38,7 +38,7 @@
 #define RO_TM_FLOW_CAP_RESET        1024u
 #define RO_TM_MAX_PKT_LEN_RESET     128u
 #define RO_TM_STALL_LIMIT_RESET     4096u
-#define RO_TM_REPLAY_TIMEOUT_RESET  256u
+#define RO_TM_REPLAY_TIMEOUT_RESET  96u
 #define RO_TM_SCRUB_INTERVAL_RESET  64u
 #define RO_TM_NAK_LIMIT_RESET       8u
 #define RO_TM_QUANTUM_RESET         128u
@@ -48,6 +48,8 @@
 #define RO_TM_MAX_PKT_LEN_MIN       1u
 #define RO_TM_MAX_PKT_LEN_MAX       128u
 #define RO_TM_LIMIT16_MAX           0xFFFFu
+#define RO_TM_REPLAY_TIMEOUT_OFF    0u
+#define RO_TM_REPLAY_TIMEOUT_MIN    64u
 #define RO_TM_NAK_LIMIT_MAX         0xFFu
 #define RO_TM_QUANTUM_MIN           19u
 #define RO_TM_QUANTUM_MAX           4095u

@@ -18,8 +18,11 @@ module ro_csr_checker
     input quantum_t               csr_sched_quantum_write_value,
     input logic                   csr_guard_log_pop,
     input logic                   csr_guard_log_clear_overflow,
-    input logic                   csr_sched_release_valid
+    input logic                   csr_sched_release_valid,
+    input csr_cfg_t               cfg
 );
+
+  localparam int REPLAY_TIMEOUT_MIN = 64;
 
   // bus protocol seen from the requester
   property p_setup_then_access;
@@ -153,6 +156,12 @@ module ro_csr_checker
   assert property (p_release_with_write)
   else $error("release without a completed write to QUARANTINE_RELEASE");
 
+  // replay timer off or at least the acknowledge bound
+  a_timeout_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg.replay_timeout == '0 || 32'(cfg.replay_timeout) >= REPLAY_TIMEOUT_MIN)
+  else $error("replay timeout %0d below the acknowledge bound", cfg.replay_timeout);
+
 endmodule
 
 bind ro_csr ro_csr_checker u_ro_csr_checker (
@@ -173,5 +182,6 @@ bind ro_csr ro_csr_checker u_ro_csr_checker (
     .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
     .csr_guard_log_pop            (csr_guard_log_pop),
     .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
-    .csr_sched_release_valid      (csr_sched_release_valid)
+    .csr_sched_release_valid      (csr_sched_release_valid),
+    .cfg                          (cfg)
 );

@@ -21,6 +21,7 @@ module tb_csr;
   localparam logic [15:0] QUARANTINE_FLOW = 16'h0050;
   localparam logic [15:0] QUARANTINE_RELEASE = 16'h0054;
   localparam logic [31:0] ID_VALUE = 32'h524F_0100;
+  localparam int REPLAY_TIMEOUT_MIN = 64;
 
   logic clk;
   /* verilator lint_off SYNCASYNCNET */
@@ -369,6 +370,23 @@ module tb_csr;
     read_check(SCRUB_INTERVAL, 0);
     read_check(NAK_LIMIT, 32'hA5);
 
+    // a nonzero timeout below the acknowledge bound is refused, and 0 still turns the timer off
+    write_check(REPLAY_TIMEOUT, REPLAY_TIMEOUT_MIN - 1, 1'b1);
+    write_check(REPLAY_TIMEOUT, 1, 1'b1);
+    write_check(REPLAY_TIMEOUT, 20, 1'b1);
+    write_check(REPLAY_TIMEOUT, 32'h0001_0000, 1'b1);
+    write_check(REPLAY_TIMEOUT, 32'h0001_0040, 1'b1);
+    read_check(REPLAY_TIMEOUT, 32'h1234);
+    check("cfg replay_timeout", 32'(cfg.replay_timeout), 32'h1234);
+    write_check(REPLAY_TIMEOUT, REPLAY_TIMEOUT_MIN);
+    read_check(REPLAY_TIMEOUT, REPLAY_TIMEOUT_MIN);
+    write_check(REPLAY_TIMEOUT, 0);
+    read_check(REPLAY_TIMEOUT, 0);
+    check("cfg replay_timeout", 32'(cfg.replay_timeout), 0);
+    write_check(REPLAY_TIMEOUT, 32'hFFFF);
+    read_check(REPLAY_TIMEOUT, 32'hFFFF);
+    write_check(REPLAY_TIMEOUT, 32'h1234);
+
     // unmapped addresses
     read_check(16'h000C, 0, 1'b1);
     read_check(16'h0006, 0, 1'b1);
@@ -621,6 +639,7 @@ module tb_csr;
     logic [31:0] data;
     logic [31:0] read_data;
     logic error;
+    logic bad_value;
     logic write;
     int kind;
     logic [1:0] slot;
@@ -643,8 +662,12 @@ module tb_csr;
           slot = 2'($urandom_range(0, 3));
           apb_transfer(limit_addr[slot], write, data, '0, read_data, error);
           if (write) begin
-            check("random limit error", 32'(error), 32'((data & ~limit_mask[slot]) != 0));
-            if ((data & ~limit_mask[slot]) == 0) limit_value[slot] = data;
+            bad_value = (data & ~limit_mask[slot]) != 0;
+            if (limit_addr[slot] == REPLAY_TIMEOUT && data != 0 && data < REPLAY_TIMEOUT_MIN) begin
+              bad_value = 1'b1;
+            end
+            check("random limit error", 32'(error), 32'(bad_value));
+            if (!bad_value) limit_value[slot] = data;
           end else begin
             check("random limit", read_data, limit_value[slot]);
           end
@@ -690,6 +713,7 @@ module tb_csr;
     check("cfg flow_cap", 32'(cfg.flow_cap), flow_cap_value);
     check("cfg max_pkt_len", 32'(cfg.max_pkt_len), max_len_value);
     check("cfg stall_limit", 32'(cfg.stall_limit), limit_value[0]);
+    check("cfg replay_timeout", 32'(cfg.replay_timeout), limit_value[1]);
     check("cfg nak_limit", 32'(cfg.nak_limit), limit_value[3]);
   endtask
 
