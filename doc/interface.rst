@@ -294,10 +294,15 @@ timer.
 The copies are held with SECDED check bits over the data and over ``flow``, ``head``, ``tail`` and
 ``stomp``. A single-bit error in a copy is corrected when it is resent and counted
 (``ecc_corrected``). A copy with an uncorrectable error is counted (``ecc_uncorrectable``) and
-resent with its ``crc`` inverted, so the receiver discards it and the repeat limit ends the link
-rather than deliver corrupt data. Neither is logged.
+resent as a stomped tail, with ``data`` zero, ``tail`` and ``stomp`` set, the stored ``flow``,
+``head`` and ``seq``, and a correct ``crc``. The receiver accepts it in place of the copy and
+discards the packet. The packet's later flits are resent as stored, reach the receiver without a
+head and are discarded there. When the uncorrectable error lies in the check bits or fields of
+``flow``, ``head``, ``tail`` and ``stomp``, the same stomped tail is sent with ``flow`` and
+``head`` as read from the copy, which may be wrong. Neither error is logged.
 
-Replayed flits are counted in ``flit_sent``, ``pkt_sent`` and ``stomp_sent`` like new ones.
+Replayed flits are counted in ``flit_sent``, ``pkt_sent`` and ``stomp_sent`` like new ones, so a
+stomped tail sent in place of a copy counts in all three.
 
 Receiver
 ~~~~~~~~

@@ -431,9 +431,20 @@ module ro_egress
 
   assign flit_valid_s5 = fbuf_egr_flit_valid_s5 || replay_valid_s5_q;
 
+  // A copy with an uncorrectable error leaves as a stomped tail of zero data with a good crc, so
+  // the receiver accepts it and ends the packet. Dropping it instead would stall the receiver on
+  // its pending NAK until the NAK limit breaks the link. Flow and head go out as stored, even when
+  // their own check bits show a double error.
   always_comb begin
     flit_s5 = '0;
-    if (replay_valid_s5_q) begin
+    if (replay_valid_s5_q && replay_broken_s5_q) begin
+      flit_s5.data  = '0;
+      flit_s5.flow  = replay_fields_s5_q.flow;
+      flit_s5.head  = replay_fields_s5_q.head;
+      flit_s5.tail  = 1'b1;
+      flit_s5.stomp = 1'b1;
+      flit_s5.seq   = replay_seq_s5_q;
+    end else if (replay_valid_s5_q) begin
       flit_s5.data  = replay_data_s5_q;
       flit_s5.flow  = replay_fields_s5_q.flow;
       flit_s5.head  = replay_fields_s5_q.head;
@@ -460,12 +471,11 @@ module ro_egress
   // link register, cleared on the cycle after the last flit
   assign link_flit_en = flit_valid_s5 || link_valid_q;
 
-  // a copy that cannot be corrected goes out with its crc inverted, so the receiver drops it
   always_comb begin
     link_flit_d = '0;
     if (flit_valid_s5) begin
       link_flit_d = flit_s5;
-      link_flit_d.crc = crc_s5 ^ {CRC_W{replay_valid_s5_q && replay_broken_s5_q}};
+      link_flit_d.crc = crc_s5;
     end
   end
 

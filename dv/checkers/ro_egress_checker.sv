@@ -10,6 +10,8 @@ module ro_egress_checker
     input logic                           replay_active_q,
     input seq_t                           replay_seq_q,
     input logic                           replay_read_s3,
+    input logic                           replay_valid_s4_q,
+    input logic       [      NUM_WORDS:0] word_uncorrectable_s4,
     input logic                           replay_valid_s5_q,
     input logic                           replay_broken_s5_q,
     input logic                           fatal_q,
@@ -33,7 +35,10 @@ module ro_egress_checker
   seq_t step_seq;
   logic seq_in_order;
   logic copy_matches;
+  logic stomp_matches;
   logic broken_q;
+  logic fields_broken_s5_q;
+  logic fields_broken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,6 +71,9 @@ module ro_egress_checker
         && (link_flit.head == copy.head) && (link_flit.tail == copy.tail)
         && (link_flit.stomp == copy.stomp)
         && (link_flit.crc == copy.crc);
+    stomp_matches = (link_flit.seq == copy.seq) && (link_flit.data == '0) && link_flit.tail
+        && link_flit.stomp
+        && (fields_broken_q || ((link_flit.flow == copy.flow) && (link_flit.head == copy.head)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,12 +90,16 @@ module ro_egress_checker
     end
   end
 
-  // a copy that could not be corrected leaves with damaged content and an inverted crc
+  // uncorrectable copies, and those whose flow and head could not be corrected
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       broken_q <= 1'b0;
+      fields_broken_s5_q <= 1'b0;
+      fields_broken_q <= 1'b0;
     end else begin
       broken_q <= replay_valid_s5_q && replay_broken_s5_q;
+      fields_broken_s5_q <= replay_valid_s4_q && word_uncorrectable_s4[NUM_WORDS];
+      fields_broken_q <= replay_valid_s5_q && fields_broken_s5_q;
     end
   end
 
@@ -179,6 +191,10 @@ module ro_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     link_valid && !first_send && !broken_q |-> copy_matches);
 
+  a_broken_copy_stomped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_valid && broken_q |-> !first_send && stomp_matches);
+
 endmodule
 
 bind ro_egress ro_egress_checker u_egress_checker (
@@ -191,6 +207,8 @@ bind ro_egress ro_egress_checker u_egress_checker (
     .replay_active_q       (replay_active_q),
     .replay_seq_q          (replay_seq_q),
     .replay_read_s3        (replay_read_s3),
+    .replay_valid_s4_q     (replay_valid_s4_q),
+    .word_uncorrectable_s4 (word_uncorrectable_s4),
     .replay_valid_s5_q     (replay_valid_s5_q),
     .replay_broken_s5_q    (replay_broken_s5_q),
     .fatal_q               (fatal_q),

@@ -23,6 +23,7 @@ type
     seq: seq_t;
     data: data_t;
     broken: boolean;
+    stomp: boolean;
   end;
 
   ack_t: record
@@ -69,6 +70,7 @@ var
   -- checks
   faults: fault_t;
   copy_broken: boolean;
+  stomped: index_t;
   link_started: boolean;
   last_link_seq: seq_t;
 
@@ -132,6 +134,7 @@ begin
   ack_q.valid := false;
   faults := 0;
   copy_broken := false;
+  stomped := 0;
   link_started := false;
   undefine last_link_seq;
 end;
@@ -260,6 +263,12 @@ begin
   clear_stage(s5);
   if replay_s5_q.valid then
     s5 := replay_s5_q;
+    -- an uncorrectable copy leaves as a stomped flit with a good crc and no data
+    if replay_s5_q.broken then
+      s5.broken := false;
+      s5.stomp := true;
+      undefine s5.data;
+    end;
   elsif fbuf_s5_q.valid then
     s5 := fbuf_s5_q;
     s5.seq := next_seq_q;
@@ -279,7 +288,11 @@ begin
     else
       ahead := distance(expected_seq, rx.seq);
       if ahead = 0 then
-        assert rx.data = accepted "data out of order";
+        if rx.stomp then
+          stomped := stomped + 1;
+        else
+          assert rx.data = accepted "data out of order";
+        end;
         accepted := accepted + 1;
         expected_seq := (expected_seq + 1) % SEQ_MOD;
         pending_return := pending_return + 1;
@@ -320,7 +333,9 @@ begin
            & distance((last_link_seq + 1) % SEQ_MOD, oldest_seq_q) <= DEPTH)
         "sequence skips an unacknowledged flit";
     end;
-    assert s5.data % SEQ_MOD = s5.seq "flit carries another flit's data";
+    if !s5.stomp then
+      assert s5.data % SEQ_MOD = s5.seq "flit carries another flit's data";
+    end;
     link_started := true;
     last_link_seq := s5.seq;
   end;
@@ -348,6 +363,7 @@ begin
     replay_s4_q.seq := replay_seq_q;
     replay_s4_q.data := ram[replay_seq_q % DEPTH];
     replay_s4_q.broken := ram_broken[replay_seq_q % DEPTH];
+    replay_s4_q.stomp := false;
   end;
 
   clear_stage(fbuf_s5_q);
@@ -355,6 +371,7 @@ begin
     fbuf_s5_q.valid := true;
     fbuf_s5_q.data := fbuf_s4_data;
     fbuf_s5_q.broken := false;
+    fbuf_s5_q.stomp := false;
   end;
   undefine fbuf_s4_data;
   issue_s4_q := fbuf_issue;
@@ -411,8 +428,11 @@ invariant "window bound"
 invariant "replay pointer inside the window"
   !replay_active_q | distance(oldest_seq_q, replay_seq_q) <= sent_count();
 
-invariant "fatal only for a broken replay copy"
-  !fatal_q | copy_broken;
+invariant "link never declared broken"
+  !fatal_q;
 
-liveness "every flit delivered and acknowledged, or the link declared broken"
-  accepted = FLITS & fbuf_total = FLITS & oldest_seq_q = next_seq_q & window_q = 0 | fatal_q;
+invariant "stomped only in place of a broken copy"
+  stomped <= (copy_broken ? 1 : 0);
+
+liveness "every flit delivered and acknowledged"
+  accepted = FLITS & fbuf_total = FLITS & oldest_seq_q = next_seq_q & window_q = 0;

@@ -20,6 +20,7 @@ type
 
   flit_t: record
     bad: boolean;
+    stomp: boolean;
     seq: seq_t;
     data: data_t;
   end;
@@ -57,6 +58,7 @@ var
   -- receiver
   expected_seq: seq_t;
   accepted: index_t;
+  stomped: index_t;
   held: credit_t;
   nak_pending: boolean;
   ack_due: boolean;
@@ -90,6 +92,7 @@ procedure push_flit(seq: seq_t; data: data_t);
 begin
   assert flit_count < CREDITS "flit without a credit";
   flits[flit_count].bad := false;
+  flits[flit_count].stomp := false;
   flits[flit_count].seq := seq;
   flits[flit_count].data := data;
   flit_count := flit_count + 1;
@@ -172,6 +175,7 @@ begin
   faults := 0;
   expected_seq := 0;
   accepted := 0;
+  stomped := 0;
   held := 0;
   nak_pending := false;
   ack_due := false;
@@ -195,10 +199,10 @@ rule "resend flit"
 ==>
 begin
   push_flit(replay_seq, send_buffer[replay_seq % WINDOW]);
+  -- an uncorrectable copy leaves as a stomped flit with a good crc and no data
   if stuck_copy then
     if stuck_seq = replay_seq then
-      flits[flit_count-1].bad := true;
-      undefine flits[flit_count-1].seq;
+      flits[flit_count-1].stomp := true;
       undefine flits[flit_count-1].data;
     end;
   end;
@@ -281,7 +285,11 @@ begin
   else
     ahead := distance(expected_seq, head.seq);
     if ahead = 0 then
-      assert head.data = accepted "data out of order";
+      if head.stomp then
+        stomped := stomped + 1;
+      else
+        assert head.data = accepted "data out of order";
+      end;
       accepted := accepted + 1;
       expected_seq := (expected_seq + 1) % SEQ_MOD;
       held := held + 1;
@@ -325,6 +333,7 @@ ruleset position: 0..CREDITS-1 do
   ==>
   begin
     flits[position].bad := true;
+    undefine flits[position].stomp;
     undefine flits[position].seq;
     undefine flits[position].data;
     faults := faults + 1;
@@ -351,7 +360,7 @@ begin
   faults := faults + 1;
 end;
 
--- an uncorrectable error in a replay copy, so that every resend of it is damaged
+-- an uncorrectable error in a replay copy, so that every resend of it is stomped
 ruleset seq: seq_t do
   rule "break replay copy"
     !copy_broken & distance(send_oldest, seq) < outstanding()
@@ -394,8 +403,11 @@ invariant "window bound"
 invariant "receiver never ahead of the sender"
   accepted <= send_total;
 
-invariant "fatal only for a broken replay copy"
-  !fatal | copy_broken;
+invariant "link never declared broken"
+  !fatal;
 
-liveness "every flit delivered and acknowledged, or the link declared broken"
-  accepted = FLITS & send_total = FLITS & send_oldest = send_next | fatal;
+invariant "stomped only in place of a broken copy"
+  stomped <= (copy_broken ? 1 : 0);
+
+liveness "every flit delivered and acknowledged"
+  accepted = FLITS & send_total = FLITS & send_oldest = send_next;

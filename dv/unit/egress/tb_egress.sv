@@ -193,6 +193,7 @@ module tb_egress;
   int arrivals[int];
   int damage_mask[int];
   int damage_plan[int];
+  flow_t stored_flow[int];
 
   bit receiver_auto;
   seq_t receiver_expected;
@@ -220,6 +221,14 @@ module tb_egress;
   function automatic bit same_content(input link_flit_t flit, input buf_flit_t expected);
     return flit.data === expected.data && flit.flow === expected.flow && flit.head === expected.head
         && flit.tail === expected.tail && flit.stomp === expected.stomp;
+  endfunction
+
+  // an uncorrectable copy: zero data, stomped tail, flow as stored and everything else as first sent
+  function automatic bit stomp_copy(input link_flit_t flit, input link_flit_t first);
+    flow_t flow;
+    flow = stored_flow.exists(int'(first.seq)) ? stored_flow[int'(first.seq)] : first.flow;
+    return flit.data === '0 && flit.flow === flow && flit.head === first.head && flit.tail === 1'b1
+        && flit.stomp === 1'b1 && flit.seq === first.seq;
   endfunction
 
   function automatic void queue_ack(input logic nak, input seq_t seq, input int delay);
@@ -274,7 +283,10 @@ module tb_egress;
         if (!first_copy.exists(int'(link_flit.seq))) begin
           $error("seq %0d resent before it was sent", link_flit.seq);
           errors++;
-        end else if (damaged && allow_broken) begin
+        end else if (damaged) begin
+          $error("crc %h wrong on the copy of seq %0d", link_flit.crc, link_flit.seq);
+          errors++;
+        end else if (allow_broken && stomp_copy(link_flit, first_copy[int'(link_flit.seq)])) begin
           broken_count <= broken_count + 1;
         end else if (link_flit !== first_copy[int'(link_flit.seq)]) begin
           $error("resent seq %0d differs from its first transmission", link_flit.seq);
@@ -304,7 +316,11 @@ module tb_egress;
         if (accepted_count >= issued_flits.size()) begin
           $error("receiver accepted more flits than were issued");
           errors++;
-        end else if (!same_content(link_flit, issued_flits[accepted_count])) begin
+        end else if (!same_content(
+                link_flit, issued_flits[accepted_count]
+            ) && !(allow_broken && stomp_copy(
+                link_flit, first_copy[int'(link_flit.seq)]
+            ))) begin
           $error("receiver accepted seq %0d with the content of another flit", link_flit.seq);
           errors++;
         end
@@ -651,6 +667,7 @@ module tb_egress;
   task automatic clear_faults();
     damage_plan.delete();
     lose_ack.delete();
+    stored_flow.delete();
     damage_ack_count = 0;
     allow_broken = 1'b0;
   endtask
@@ -856,18 +873,55 @@ module tb_egress;
     start_receiver(20, 20);
   endtask
 
-  // a copy that stays broken: one NAK, then timer replays until the limit ends the link
+  // Double errors in the data of one copy and in the flow and stomp bits of the next: both go
+  // out as stomped tails with a good crc, the receiver takes them and the link carries on.
+  task automatic broken_copy_test();
+    seq_t target;
+    int mark_broken;
+    int mark_uncorrectable;
+    logic [$clog2(REPLAY_DEPTH)-1:0] slot;
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(400);
+    cfg.nak_limit = 8'd2;
+    start_receiver(150, 20);
+    mark_counts();
+    mark_broken = broken_count;
+    mark_uncorrectable = uncorrectable_count;
+    allow_broken = 1'b1;
+    target = ahead(0);
+    slot = target[$clog2(REPLAY_DEPTH)-1:0];
+    damage(target, 'b1);
+    source_limit  = issued_count + 3;
+    source_enable = 1'b1;
+    wait_link_seq(target);
+    u_dut.g_data_column[1].u_replay_data.flip_bit(slot, 6'd3);
+    u_dut.g_data_column[1].u_replay_data.flip_bit(slot, 6'd40);
+    wait_link_seq(target + seq_t'(1));
+    u_dut.u_replay_side.flip_bit(slot + 1'b1, 0);
+    u_dut.u_replay_side.flip_bit(slot + 1'b1, 3);
+    stored_flow[int'(target+seq_t'(1))] = first_copy[int'(target+seq_t'(1))].flow ^ flow_t'(1);
+    send_burst("broken copy", 0);
+    expect_counts("broken copy", 1, 0, 1);
+    if (broken_count - mark_broken != 2 || uncorrectable_count - mark_uncorrectable != 2
+        || limit_count != 0 || egr_csr_fatal_link) begin
+      $error("broken copy: %0d stomped copies, %0d uncorrectable, %0d limit reports",
+             broken_count - mark_broken, uncorrectable_count - mark_uncorrectable, limit_count);
+      errors++;
+    end
+    start_receiver(20, 20);
+  endtask
+
+  // a flit damaged on every arrival: one NAK, then timer replays until the limit ends the link
   task automatic nak_limit_test();
     seq_t target;
     int   silent_from;
     clear_faults();
-    cfg.replay_timeout = LIMIT_W'(40);
+    cfg.replay_timeout = LIMIT_W'(64);
     cfg.nak_limit = 8'd2;
     start_receiver(150, 20);
     mark_counts();
-    allow_broken = 1'b1;
     target = ahead(0);
-    damage(target, 'b1);
+    damage(target, -1);
     source_limit  = issued_count + 1;
     source_enable = 1'b1;
     wait_link_seq(target);
@@ -875,13 +929,10 @@ module tb_egress;
       $error("fatal link status before the NAK limit");
       errors++;
     end
-    u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd3);
-    u_dut.g_data_column[1].u_replay_data.flip_bit(target[$clog2(REPLAY_DEPTH)-1:0], 6'd40);
     repeat (400) @(negedge clk);
     expect_counts("nak limit", 2, 2, 1);
-    if (limit_count != 1 || broken_count != 2 || uncorrectable_count != 2) begin
-      $error("nak limit: %0d limit reports, %0d broken copies, %0d uncorrectable", limit_count,
-             broken_count, uncorrectable_count);
+    if (limit_count != 1 || copy_count - mark_copy != 2) begin
+      $error("nak limit: %0d limit reports, %0d copies", limit_count, copy_count - mark_copy);
       errors++;
     end
     silent_from   = received_count;
@@ -1435,6 +1486,7 @@ module tb_egress;
 
     replay_tests();
     guard_test();
+    broken_copy_test();
     nak_limit_test();
 
     $display("flits %0d, copies %0d, packets %0d, stomps %0d, damaged acks %0d, replays %0d",
