@@ -125,3 +125,79 @@ Second review
      - Fixed in the design: phi is copied from the configured quantum into its own table at
        activation, so later writes cannot reach a backlogged flow.
      - ``quantum_backlog``
+
+Review of the changed plan
+--------------------------
+
+The plan changed after the reviews above (read priority on bank conflicts, quarantine that keeps
+the queue, go-back-N replay, the stall watchdog), so it was reviewed again in the same way, from
+the requirements and the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - A double-bit error on a packet's tail is known only after the tail was read and charged,
+       and the flit read next may belong to the next packet.
+     - high
+     - Rule settled: the next flit ends the packet only if it belongs to it; when the tail was
+       read before the end takes effect, the tail only gets ``stomp`` and the charge stands.
+     - ``ecc_double``; buffer unit test ``fbuf_stomp``
+   * - A packet ended early leaves its stored length in the flow count and the guard's total.
+     - high
+     - Already handled: the drain reports the flits it frees, and both the flow count and the
+       guard's total take them off.
+     - ``ecc_double``, ``poison``; guard unit test (accounting across drains); accounting proof
+       (bounded)
+   * - A stall stomp and a missing tail, or a double-bit end and an intake write, meet on one
+       packet still arriving in one cycle.
+     - high
+     - The buffer ends a packet still arriving at intake in the cycle of its end, so nothing of it
+       is written later and the drain never waits for a write. The stall and missing-tail meeting
+       is checked by a directed buffer test.
+     - ``stall_timeout``; buffer unit tests
+   * - A write held back by a bank conflict delays the arrival of the heads behind it, which the
+       ports do not show exactly.
+     - medium
+     - The specification states the delay. The reference model still places arrivals two cycles
+       after the transfer, so the order around a held write is not checked exactly.
+     - open for the reference model, listed in the known issues
+   * - Quarantine hold had no release register, no flow state and a counter that never counts,
+       and a held flow could fill the buffer.
+     - high
+     - QUARANTINE_FLOW and QUARANTINE_RELEASE, the QUARANTINED state, counter 7 defined to read 0,
+       and a stated limit for FLOW_CAP while holding.
+     - ``ecc_double_hold``, ``registers``; scheduler unit tests
+   * - The default replay timeout misses the 200-cycle recovery when a NAK is lost.
+     - medium
+     - REPLAY_TIMEOUT resets to 96, and the receiver's ACK delay is bounded at 16 cycles.
+     - ``replay_timeout``, ``recovery``
+   * - A timeout shorter than the round trip with a low NAK_LIMIT declares a healthy link broken.
+     - medium
+     - A nonzero REPLAY_TIMEOUT below 64 is refused with ``pslverr``.
+     - register unit test
+   * - One uncorrectable replay copy makes the link replay until it is declared broken.
+     - medium
+     - The copy is resent as a stomped tail of zero data with a correct CRC, so the receiver ends
+       the packet and the link goes on.
+     - egress unit test; go-back-N models of ``make model``
+   * - Register reset values did not fit the proof size.
+     - medium
+     - Already handled in the design (reset values come from the parameters); the specification
+       now states them that way.
+     - ``registers`` at the proof size
+   * - The plan did not say which unit makes the stall stomp flit, which must take a credit and a
+       window slot.
+     - medium
+     - The buffer sends it in a read slot, so it takes a credit and a window slot like any flit.
+     - ``stall_timeout``
+
+The review also listed outcomes that the specification left open (when the watchdog counts, when
+the scheduler sees an early end, the order of a release and an arrival, the phi of a fresh quantum
+after a parity error, when a flit gets its sequence number, the receiver's ACK delay, the idle
+port of the latency rule, and which ``MAX_PKT_LEN`` the ready rule means). Each is now stated in
+the specification.
