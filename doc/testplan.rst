@@ -165,7 +165,7 @@ Tests
      - every ACK damaged for 1, 20, 60 and 120 cycles under full load, recovery measured
      - passes
    * - ``replay_timeout``
-     - the last ACK of a transfer lost, the timer replays after 256 and after 100 cycles, log
+     - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, log
      - passes
    * - ``replay_nak_during``
      - a replayed flit damaged and its NAK taken while the replay waits for credits
@@ -297,7 +297,7 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
      - 1 to 56
      - 15 to 70
    * - ``timeout``
-     - 12 to 17
+     - 9 to 18
      - 22
    * - ``nak_during_replay``
      - 50 to 52
@@ -317,8 +317,8 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
 
 The ``recovery`` test runs the ``nak``, ``lost_ack``, ``damaged_ack`` (60 cycles), ``ecc_double``
 and ``stall_timeout`` events in one simulation. The ``ecc_double`` and ``stall_timeout`` figures
-come from it and from ``ecc_double`` over seeds 1 to 4. The replay timer started the replay 260
-cycles after the last accepted acknowledge with ``REPLAY_TIMEOUT`` at 256, and 104 to 105 cycles
+come from it and from ``ecc_double`` over seeds 1 to 4. The replay timer started the replay 100
+cycles after the last accepted acknowledge with ``REPLAY_TIMEOUT`` at 96, and 104 to 105 cycles
 after it at 100, within the 10 cycles that the test allows for the start and the read pipeline.
 With the window full, all 64 flits were resent.
 
