@@ -3,7 +3,7 @@ module ro_fbuf
 (
     input  logic        clk,
     input  logic        rst_n,
-    // no buffer setting is configurable yet
+    // the scrub interval is the only buffer setting
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_cfg_t    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,6 +52,12 @@ module ro_fbuf
     logic stomp;
     logic added;
   } read_info_t;
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE  = 2'd0,
+    SCRUB_CHECK = 2'd1,
+    SCRUB_WRITE = 2'd2
+  } scrub_state_e;
 
   // write side
   addr_t write_addr_s1;
@@ -112,7 +118,48 @@ module ro_fbuf
   buf_flit_t flit_s4;
   logic err_valid_s4;
   err_report_t err_s4;
+  logic report_valid_s4;
+  err_report_t report_s4;
   tm_events_t events_s4;
+
+  // scrub walk and its one word in flight
+  logic scrub_enable;
+  logic [LIMIT_W-1:0] scrub_timer_q;
+  logic [LIMIT_W-1:0] scrub_timer_d;
+  logic scrub_timer_en;
+  logic scrub_due_q;
+  logic scrub_due_d;
+  addr_t scrub_addr_q;
+  scrub_state_e scrub_state_q;
+  scrub_state_e scrub_state_d;
+  logic scrub_stale_q;
+  logic scrub_stale_d;
+  logic [DATA_W-1:0] scrub_data_q;
+  logic [BANK_W-1:0] scrub_bank;
+  logic scrub_free;
+  logic scrub_bank_idle;
+  logic scrub_hit;
+  logic scrub_start;
+  logic scrub_skip;
+  logic scrub_read;
+  logic scrub_write;
+  logic scrub_done;
+  logic scrub_stale_now;
+  logic [RAM_W-1:0] scrub_read_word;
+  logic [RAM_W-1:0] scrub_write_word;
+  logic [DATA_W-1:0] scrub_corrected_data;
+  logic [NUM_WORDS-1:0] scrub_word_corrected;
+  logic [NUM_WORDS-1:0] scrub_word_uncorrectable;
+  logic scrub_corrected;
+  logic scrub_uncorrectable;
+  logic scrub_report_load;
+  logic scrub_report_send;
+  logic scrub_report_valid_q;
+  logic scrub_report_valid_d;
+  logic scrub_report_corrected_q;
+  addr_t scrub_report_addr_q;
+  logic [NUM_BANKS-1:0] bank_scrub_read;
+  logic [NUM_BANKS-1:0] bank_scrub_write;
 
   // allocation and free
   ro_fbuf_alloc u_alloc (
@@ -123,6 +170,8 @@ module ro_fbuf
       .free_addr       (read_addr_s3),
       .drain_free_valid(drain_free_valid),
       .drain_free_addr (drain_free_addr),
+      .probe_addr      (scrub_addr_q),
+      .probe_free      (scrub_free),
       .write_addr      (write_addr_s1),
       .write_bank      (write_bank_s1),
       .write_stall     (fbuf_ing_write_stall_s1),
@@ -245,24 +294,6 @@ module ro_fbuf
 
   assign write_word_s1[DATA_W-1:0] = ing_fbuf_write_s1.data;
 
-  // data banks
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    assign bank_write_s1[bank] = ing_fbuf_write_valid_s1 && (int'(write_bank_s1) == bank);
-    assign bank_read_s3[bank]  = ram_read_s3 && (int'(read_addr_s3[ADDR_W-1-:BANK_W]) == bank);
-
-    ro_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(RAM_W)
-    ) u_ram (
-        .clk  (clk),
-        .ce   (bank_write_s1[bank] || bank_read_s3[bank]),
-        .we   (bank_write_s1[bank]),
-        .addr (bank_write_s1[bank] ? index_t'(write_addr_s1) : index_t'(read_addr_s3)),
-        .wdata(write_word_s1),
-        .rdata(bank_rdata_s4[bank])
-    );
-  end
-
   // read pipeline
   assign read_info_s3 = '{
           addr: read_addr_s3,
@@ -318,9 +349,6 @@ module ro_fbuf
 
   // an uncorrectable word outranks a corrected one in the single report
   always_comb begin
-    events_s4 = '0;
-    events_s4.ecc_corrected = ecc_corrected_s4;
-    events_s4.ecc_uncorrectable = ecc_uncorrectable_s4;
     err_valid_s4 = ecc_corrected_s4 || ecc_uncorrectable_s4;
     err_s4 = '{
         err_type: ecc_uncorrectable_s4 ? ERR_ECC_UNCORRECTABLE : ERR_ECC_CORRECTED,
@@ -336,7 +364,7 @@ module ro_fbuf
       fbuf_events <= '0;
     end else begin
       fbuf_egr_flit_valid_s5 <= read_valid_s4;
-      fbuf_guard_err_valid <= err_valid_s4;
+      fbuf_guard_err_valid <= report_valid_s4;
       fbuf_events <= events_s4;
     end
   end
@@ -345,8 +373,215 @@ module ro_fbuf
     if (read_valid_s4) begin
       fbuf_egr_flit_s5 <= flit_s4;
     end
-    if (err_valid_s4) begin
-      fbuf_guard_err <= err_s4;
+    if (report_valid_s4) begin
+      fbuf_guard_err <= report_s4;
+    end
+  end
+
+  // data banks, the scrub takes a bank that neither the read nor the write uses
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    index_t bank_index;
+    logic [RAM_W-1:0] bank_wdata;
+
+    assign bank_write_s1[bank] = ing_fbuf_write_valid_s1 && (int'(write_bank_s1) == bank);
+    assign bank_read_s3[bank] = ram_read_s3 && (int'(read_addr_s3[ADDR_W-1-:BANK_W]) == bank);
+    assign bank_scrub_read[bank] = scrub_read && (int'(scrub_bank) == bank);
+    assign bank_scrub_write[bank] = scrub_write && (int'(scrub_bank) == bank);
+
+    always_comb begin
+      bank_index = index_t'(scrub_addr_q);
+      if (bank_write_s1[bank]) begin
+        bank_index = index_t'(write_addr_s1);
+      end else if (bank_read_s3[bank]) begin
+        bank_index = index_t'(read_addr_s3);
+      end
+    end
+
+    assign bank_wdata = bank_scrub_write[bank] ? scrub_write_word : write_word_s1;
+
+    ro_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(RAM_W)
+    ) u_ram (
+        .clk(clk),
+        .ce   (bank_write_s1[bank] || bank_read_s3[bank] || bank_scrub_read[bank] ||
+               bank_scrub_write[bank]),
+        .we(bank_write_s1[bank] || bank_scrub_write[bank]),
+        .addr(bank_index),
+        .wdata(bank_wdata),
+        .rdata(bank_rdata_s4[bank])
+    );
+  end
+
+  // scrub timer
+  assign scrub_enable = cfg.scrub_interval != '0;
+
+  always_comb begin
+    scrub_timer_d = scrub_timer_q + 1'b1;
+    scrub_due_d   = scrub_due_q && !(scrub_read || scrub_skip);
+    if (scrub_timer_d >= cfg.scrub_interval) begin
+      scrub_timer_d = '0;
+      scrub_due_d   = 1'b1;
+    end
+    if (!scrub_enable) begin
+      scrub_timer_d = '0;
+      scrub_due_d   = 1'b0;
+    end
+  end
+
+  assign scrub_timer_en = scrub_enable || scrub_timer_q != '0 || scrub_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_timer_q <= '0;
+      scrub_due_q   <= 1'b0;
+    end else if (scrub_timer_en) begin
+      scrub_timer_q <= scrub_timer_d;
+      scrub_due_q   <= scrub_due_d;
+    end
+  end
+
+  // scrub walk
+  // Free entries are passed over without a read, because their words may never have been written
+  // and would raise false errors.
+  assign scrub_bank = scrub_addr_q[ADDR_W-1-:BANK_W];
+  assign scrub_bank_idle = !bank_read_s3[scrub_bank] && !bank_write_s1[scrub_bank];
+  assign scrub_hit = (ram_read_s3 && read_addr_s3 == scrub_addr_q) ||
+      (drain_free_valid && drain_free_addr == scrub_addr_q) ||
+      (ing_fbuf_write_valid_s1 && write_addr_s1 == scrub_addr_q);
+  assign scrub_stale_now = scrub_stale_q || scrub_hit;
+
+  assign scrub_start = scrub_enable && scrub_due_q && scrub_state_q == SCRUB_IDLE &&
+      !scrub_report_valid_q;
+  assign scrub_skip = scrub_start && scrub_free;
+  assign scrub_read = scrub_start && !scrub_free && scrub_bank_idle;
+
+  assign scrub_read_word = bank_rdata_s4[scrub_bank];
+
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_scrub_decode
+    ro_secded_dec u_dec (
+        .data          (scrub_read_word[word*WORD_W+:WORD_W]),
+        .check         (scrub_read_word[DATA_W+word*ECC_W+:ECC_W]),
+        .corrected_data(scrub_corrected_data[word*WORD_W+:WORD_W]),
+        .corrected     (scrub_word_corrected[word]),
+        .uncorrectable (scrub_word_uncorrectable[word])
+    );
+  end
+
+  // a word with any uncorrectable part is left as it is
+  assign scrub_uncorrectable = scrub_state_q == SCRUB_CHECK && (|scrub_word_uncorrectable);
+  assign scrub_corrected = scrub_state_q == SCRUB_CHECK && (|scrub_word_corrected) &&
+      !scrub_uncorrectable;
+
+  // write-back of the corrected word
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_scrub_encode
+    ro_secded_enc u_enc (
+        .data (scrub_data_q[word*WORD_W+:WORD_W]),
+        .check(scrub_write_word[DATA_W+word*ECC_W+:ECC_W])
+    );
+  end
+
+  assign scrub_write_word[DATA_W-1:0] = scrub_data_q;
+  assign scrub_write = scrub_state_q == SCRUB_WRITE && !scrub_stale_now && scrub_bank_idle;
+
+  always_comb begin
+    scrub_state_d = scrub_state_q;
+    scrub_stale_d = scrub_stale_now;
+    scrub_done = 1'b0;
+    scrub_report_load = 1'b0;
+    unique case (scrub_state_q)
+      SCRUB_IDLE: begin
+        scrub_done = scrub_skip;
+        if (scrub_read) begin
+          scrub_state_d = SCRUB_CHECK;
+          scrub_stale_d = scrub_hit;
+        end
+      end
+      SCRUB_CHECK: begin
+        scrub_report_load = scrub_uncorrectable && !scrub_stale_now;
+        if (scrub_corrected && !scrub_stale_now) begin
+          scrub_state_d = SCRUB_WRITE;
+        end else begin
+          scrub_state_d = SCRUB_IDLE;
+          scrub_done = 1'b1;
+        end
+      end
+      SCRUB_WRITE: begin
+        scrub_report_load = scrub_write;
+        if (scrub_write || scrub_stale_now) begin
+          scrub_state_d = SCRUB_IDLE;
+          scrub_done = 1'b1;
+        end
+      end
+      default: begin
+        scrub_state_d = SCRUB_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state_q <= SCRUB_IDLE;
+      scrub_stale_q <= 1'b0;
+      scrub_addr_q  <= '0;
+    end else begin
+      scrub_state_q <= scrub_state_d;
+      scrub_stale_q <= scrub_stale_d;
+      if (scrub_done) begin
+        scrub_addr_q <= scrub_addr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_state_q == SCRUB_CHECK) begin
+      scrub_data_q <= scrub_corrected_data;
+    end
+  end
+
+  // The scrub report waits for a cycle without a report of the read path, because the event
+  // vector counts one correction per cycle. No scrub word is read while a report waits.
+  assign scrub_report_send = scrub_report_valid_q && !err_valid_s4;
+
+  always_comb begin
+    scrub_report_valid_d = scrub_report_valid_q;
+    if (scrub_report_send) begin
+      scrub_report_valid_d = 1'b0;
+    end
+    if (scrub_report_load) begin
+      scrub_report_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_report_valid_q <= 1'b0;
+    end else begin
+      scrub_report_valid_q <= scrub_report_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_report_load) begin
+      scrub_report_corrected_q <= scrub_state_q == SCRUB_WRITE;
+      scrub_report_addr_q <= scrub_addr_q;
+    end
+  end
+
+  // the scrub does not know the flow of a word, so its reports carry flow 0
+  always_comb begin
+    events_s4 = '0;
+    events_s4.ecc_corrected = ecc_corrected_s4 || (scrub_report_send && scrub_report_corrected_q);
+    events_s4.ecc_uncorrectable = ecc_uncorrectable_s4 ||
+        (scrub_report_send && !scrub_report_corrected_q);
+    report_valid_s4 = err_valid_s4 || scrub_report_send;
+    report_s4 = err_s4;
+    if (scrub_report_send) begin
+      report_s4 = '{
+          err_type: scrub_report_corrected_q ? ERR_ECC_CORRECTED : ERR_ECC_UNCORRECTABLE,
+          flow : '0,
+          info: 16'(scrub_report_addr_q)
+      };
     end
   end
 

@@ -8,6 +8,8 @@ module ro_fbuf_alloc
     input  addr_t               free_addr,
     input  logic                drain_free_valid,
     input  addr_t               drain_free_addr,
+    input  addr_t               probe_addr,
+    output logic                probe_free,
     output addr_t               write_addr,
     output logic   [BANK_W-1:0] write_bank,
     output logic                write_stall,
@@ -73,6 +75,8 @@ module ro_fbuf_alloc
   assign write_stall = eligible_bank == '0;
   assign write_addr  = {write_bank, first_q[write_bank]};
   assign free_count  = free_count_q;
+
+  assign probe_free  = free_map_q[probe_addr[ADDR_W-1-:BANK_W]][probe_addr[BANK_ADDR_W-1:0]];
 
   assign free_bank   = free_addr[ADDR_W-1-:BANK_W];
   assign free_index  = free_addr[BANK_ADDR_W-1:0];

@@ -31,7 +31,13 @@ module ro_fbuf_checker
     input logic                                     write_head,
     input logic     [NUM_BANKS-1:0]                 bank_read,
     input logic     [NUM_BANKS-1:0]                 bank_write,
-    input logic                                     flit_valid
+    input logic                                     flit_valid,
+    input logic     [  LIMIT_W-1:0]                 scrub_interval,
+    input logic     [NUM_BANKS-1:0]                 scrub_bank_read,
+    input logic     [NUM_BANKS-1:0]                 scrub_bank_write,
+    input addr_t                                    scrub_addr,
+    input logic                                     scrub_report_valid,
+    input logic                                     read_err_valid
 );
 
   // shadow of the allocated addresses, kept apart from the design's bitmaps
@@ -171,38 +177,64 @@ module ro_fbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !read_issue |-> ##2 !flit_valid)
   else $error("flit out without a read two cycles earlier");
 
+  // scrub
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((scrub_bank_read | scrub_bank_write) & (bank_read | bank_write)) == '0)
+  else $error("scrub access in a bank used by the read or the write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_bank_read | scrub_bank_write))
+  else $error("more than one scrub access in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (scrub_bank_read | scrub_bank_write) != '0 |-> allocated_q[scrub_addr])
+  else $error("scrub access to free address %0d", scrub_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_bank_read != '0 |-> scrub_interval != '0)
+  else $error("scrub read while the scrub is off");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_report_valid && read_err_valid |=> scrub_report_valid)
+  else $error("scrub report lost behind a read report");
+
 endmodule
 
 bind ro_fbuf ro_fbuf_checker u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .write_valid     (ing_fbuf_write_valid_s1),
-    .write_addr      (fbuf_ing_write_addr_s1),
-    .write_stall     (fbuf_ing_write_stall_s1),
-    .free_count      (fbuf_free_count),
-    .free_map        (u_alloc.free_map_q),
-    .pop_valid       (sched_fbuf_pop_valid_s2),
-    .pop_empty       (u_pq.pop_empty),
-    .pop_appended    (u_pq.pop_appended),
-    .need            (fbuf_sched_need_s2),
-    .read_ok         (egr_fbuf_read_ok),
-    .read_issue      (fbuf_egr_read_issue_s3),
-    .ram_read        (ram_read_s3),
-    .read_addr       (read_addr_s3),
-    .pkt_end_valid   (fbuf_pkt_end_valid_s3),
-    .pkt_end         (fbuf_pkt_end_s3),
-    .reader_active   (u_read.active_q),
-    .reader_ready    (u_read.ready_q),
-    .reader_addr     (u_read.current_addr_q),
-    .drain_free_valid(drain_free_valid),
-    .drain_free_addr (drain_free_addr),
-    .rest_valid      (rest_valid),
-    .drain_full      (drain_full),
-    .link_write      (u_link.link_write),
-    .link_write_from (u_link.open_last_q),
-    .abort_valid     (fbuf_ing_abort_valid),
-    .write_head      (ing_fbuf_write_s1.head),
-    .bank_read       (bank_read_s3),
-    .bank_write      (bank_write_s1),
-    .flit_valid      (fbuf_egr_flit_valid_s5)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .write_valid       (ing_fbuf_write_valid_s1),
+    .write_addr        (fbuf_ing_write_addr_s1),
+    .write_stall       (fbuf_ing_write_stall_s1),
+    .free_count        (fbuf_free_count),
+    .free_map          (u_alloc.free_map_q),
+    .pop_valid         (sched_fbuf_pop_valid_s2),
+    .pop_empty         (u_pq.pop_empty),
+    .pop_appended      (u_pq.pop_appended),
+    .need              (fbuf_sched_need_s2),
+    .read_ok           (egr_fbuf_read_ok),
+    .read_issue        (fbuf_egr_read_issue_s3),
+    .ram_read          (ram_read_s3),
+    .read_addr         (read_addr_s3),
+    .pkt_end_valid     (fbuf_pkt_end_valid_s3),
+    .pkt_end           (fbuf_pkt_end_s3),
+    .reader_active     (u_read.active_q),
+    .reader_ready      (u_read.ready_q),
+    .reader_addr       (u_read.current_addr_q),
+    .drain_free_valid  (drain_free_valid),
+    .drain_free_addr   (drain_free_addr),
+    .rest_valid        (rest_valid),
+    .drain_full        (drain_full),
+    .link_write        (u_link.link_write),
+    .link_write_from   (u_link.open_last_q),
+    .abort_valid       (fbuf_ing_abort_valid),
+    .write_head        (ing_fbuf_write_s1.head),
+    .bank_read         (bank_read_s3),
+    .bank_write        (bank_write_s1),
+    .flit_valid        (fbuf_egr_flit_valid_s5),
+    .scrub_interval    (cfg.scrub_interval),
+    .scrub_bank_read   (bank_scrub_read),
+    .scrub_bank_write  (bank_scrub_write),
+    .scrub_addr        (scrub_addr_q),
+    .scrub_report_valid(scrub_report_valid_q),
+    .read_err_valid    (err_valid_s4)
 );
