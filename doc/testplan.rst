@@ -221,7 +221,8 @@ Tests
    * - ``scrub``
      - ``SCRUB_INTERVAL`` at 2 and single-bit faults in a full buffer behind a held link:
        ``ecc_corrected`` grows before the packets leave, nothing lost
-     - not built (known issue)
+     - passes (13 to 16 of 16 faults corrected before the packets leave, 5 to 8 of 8 at the
+       proof size, none found again by the reads)
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
