@@ -193,6 +193,26 @@ module tb_fbuf;
   int drain_end_len;
   int unreported;
 
+  // scrub view: the flit held at each address, reports owed by the scrub, visits and drops
+  int addr_flit[BUF_FLITS];
+  bit scrub_report_corrected[$];
+  addr_t scrub_report_addr[$];
+  int scrub_double_reports[BUF_FLITS];
+  int scrub_visits[BUF_FLITS];
+  int scrub_passes;
+  int scrub_writes;
+  int scrub_reports;
+  int scrub_trigger_state;
+  addr_t scrub_trigger_addr;
+  int scrub_triggers;
+  bit force_stomp_next;
+  bit write_on_ecc_end;
+
+  // per-flow balance of stored flits against flits ended and drained
+  int flow_stored[NUM_FLOWS];
+  int flow_released[NUM_FLOWS];
+  int pop_order[$];
+
   // results
   int errors;
   int cycles;
@@ -408,6 +428,9 @@ module tb_fbuf;
       head_gap_left--;
       return;
     end
+    if (write_on_ecc_end && !ecc_end_due) begin
+      return;
+    end
     if (!open_valid) begin
       if (phase == PHASE_DRAIN || (phase != PHASE_SCRIPT && int'(fbuf_free_count) < MAX_PKT_LEN)) begin
         return;
@@ -424,7 +447,8 @@ module tb_fbuf;
       head_gap_left = head_gap;
     end
     poison = chance(inject_percent / 2) || flit_position[flit] == force_poison_position;
-    stomp = chance(inject_percent / 2);
+    stomp = chance(inject_percent / 2) || force_stomp_next;
+    force_stomp_next = 1'b0;
     flit_marked[flit] = poison || stomp;
     flit_poison[flit] = poison;
     offer_write(flit, poison, stomp);
@@ -499,7 +523,66 @@ module tb_fbuf;
            ));
     end
     if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
-      fail("ECC event on the added flit");
+      check_scrub_report();
+    end
+  endtask
+
+  // an ECC report that no read explains must be the oldest one owed by the scrub
+  task automatic check_scrub_report();
+    bit corrected;
+    addr_t addr;
+    if (scrub_report_addr.size() == 0) begin
+      fail("ECC report with no read and no scrub decision");
+      return;
+    end
+    corrected = scrub_report_corrected.pop_front();
+    addr = scrub_report_addr.pop_front();
+    scrub_reports++;
+    if (!fbuf_guard_err_valid || fbuf_events.ecc_corrected !== corrected ||
+        fbuf_events.ecc_uncorrectable !== !corrected || fbuf_guard_err.flow !== '0 ||
+        fbuf_guard_err.info !== 16'(addr) ||
+        fbuf_guard_err.err_type !== (corrected ? ERR_ECC_CORRECTED : ERR_ECC_UNCORRECTABLE)) begin
+      fail($sformatf(
+           "scrub report: events %0b %0b type %0d info %0d, expected corrected %0b at %0d",
+           fbuf_events.ecc_corrected,
+           fbuf_events.ecc_uncorrectable,
+           fbuf_guard_err.err_type,
+           fbuf_guard_err.info,
+           corrected,
+           addr
+           ));
+    end
+  endtask
+
+  // Scrub decisions are checked when they are taken, against the flit held at the address.
+  task automatic check_scrub();
+    int flit;
+    addr_t addr;
+    addr = u_dut.scrub_addr_q;
+    flit = addr_flit[addr];
+    if (u_dut.scrub_done) begin
+      scrub_visits[addr]++;
+      if (int'(addr) == BUF_FLITS - 1) begin
+        scrub_passes++;
+      end
+    end
+    if (u_dut.scrub_write) begin
+      scrub_writes++;
+      if (flit < 0 || !flit_single_error[flit] || flit_read[flit]) begin
+        fail($sformatf("scrub write-back at address %0d without a stored single-bit fault", addr));
+      end else begin
+        flit_single_error[flit] = 1'b0;
+      end
+    end
+    if (u_dut.scrub_report_load) begin
+      scrub_report_corrected.push_back(u_dut.scrub_write);
+      scrub_report_addr.push_back(addr);
+      if (!u_dut.scrub_write) begin
+        scrub_double_reports[addr]++;
+        if (flit < 0 || !flit_double_error[flit]) begin
+          fail($sformatf("scrub reports a double-bit error at address %0d without one", addr));
+        end
+      end
     end
   endtask
 
@@ -509,7 +592,7 @@ module tb_fbuf;
     bit expect_tail;
     if (!fbuf_egr_flit_valid_s5) begin
       if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
-        fail("ECC event without a flit");
+        check_scrub_report();
       end
       return;
     end
@@ -548,6 +631,11 @@ module tb_fbuf;
     end
     if (flit_marked[flit]) begin
       marked_seen++;
+    end
+    if (!flit_single_error[flit] && !flit_double_error[flit] && (fbuf_events.ecc_corrected ||
+        fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid)) begin
+      check_scrub_report();
+      return;
     end
     if (fbuf_events.ecc_corrected !== flit_single_error[flit] ||
         fbuf_events.ecc_uncorrectable !== flit_double_error[flit]) begin
@@ -702,6 +790,7 @@ module tb_fbuf;
     flit = read_order.pop_front();
     packet = flit_packet[flit];
     flit_read[flit] = 1'b1;
+    addr_flit[flit_addr[flit]] = -1;
     issued++;
     if (!flit_written[flit]) begin
       fail($sformatf("flit %0d read before it was written", flit));
@@ -770,6 +859,7 @@ module tb_fbuf;
            ));
     end
     if (drain_end_due) begin
+      flow_released[drain_end_flow] += drain_end_len;
       unreported -= drain_end_len;
       drain_end_due = 1'b0;
     end
@@ -779,6 +869,7 @@ module tb_fbuf;
       end else begin
         owed_count++;
         drained++;
+        addr_flit[u_dut.drain_free_addr] = -1;
         unreported++;
         if (owed_last[0]) begin
           drain_end_due = 1'b1;
@@ -859,6 +950,17 @@ module tb_fbuf;
       egr_fbuf_read_ok = chance(read_percent);
     end
 
+    // a directed read waits for the scrub to reach a chosen step at a chosen address
+    if (scrub_trigger_state >= 0) begin
+      egr_fbuf_read_ok = int'(u_dut.scrub_state_q) == scrub_trigger_state &&
+          u_dut.scrub_addr_q == scrub_trigger_addr && (scrub_trigger_state != 0 ||
+          (u_dut.scrub_due_q && !u_dut.scrub_report_valid_q));
+      if (egr_fbuf_read_ok) begin
+        scrub_trigger_state = -1;
+        scrub_triggers++;
+      end
+    end
+
     guard_fbuf_stall_stomp = stall_pulse;
     if (stall_pulse) begin
       stall_owed = 1'b1;
@@ -899,6 +1001,10 @@ module tb_fbuf;
       end
     end
 
+    check_scrub();
+    if (fbuf_pkt_end_valid_s3) begin
+      flow_released[fbuf_pkt_end_s3.flow] += int'(fbuf_pkt_end_s3.len) - int'(fbuf_pkt_end_s3.added);
+    end
     check_issue();
     check_output();
     check_drain();
@@ -908,6 +1014,8 @@ module tb_fbuf;
       written++;
       flit_written[flit] = 1'b1;
       flit_addr[flit] = fbuf_ing_write_addr_s1;
+      addr_flit[fbuf_ing_write_addr_s1] = flit;
+      flow_stored[flit_flow[flit]]++;
       flit_cycle[flit] = cycles;
       if (!flit_head[flit] && flit_addr[flit-1] == fbuf_ing_write_addr_s1) begin
         own_successor++;
@@ -953,7 +1061,9 @@ module tb_fbuf;
     end
     return !open_valid && !arrival_valid && queued == 0 && read_order.size() == 0 &&
         link_order.size() == 0 && !fbuf_egr_flit_valid_s5 && owed_addr.size() == 0 &&
-        !drain_end_due && !ecc_end_due && ecc_flit < 0 && !stall_owed;
+        !drain_end_due && !ecc_end_due && ecc_flit < 0 && !stall_owed &&
+        int'(u_dut.scrub_state_q) == 0 && !u_dut.scrub_report_valid_q &&
+        scrub_report_addr.size() == 0;
   endfunction
 
   // The buffer is filled but for one entry, which the head of a 2-flit packet takes. Its tail
@@ -1160,6 +1270,228 @@ module tb_fbuf;
     repeat (MAX_PKT_LEN + 10) step();
   endtask
 
+  // Scrub behind a held link. Single-bit faults in stored flits are corrected before the read,
+  // double-bit faults are reported once per pass in stored flits and never in free entries.
+  task automatic run_scrub_hold();
+    localparam int Interval = 2;
+    int stored[$];
+    int free_addr[$];
+    int singles[$];
+    int doubles[$];
+    int passes;
+    int reports_before;
+    int writes_before;
+    int index;
+    set_phase(PHASE_SCRIPT);
+    flow_span = (NUM_FLOWS < 8) ? NUM_FLOWS : 8;
+    fixed_length = (MAX_PKT_LEN < 4) ? MAX_PKT_LEN : 4;
+    pop_percent = 0;
+    write_budget = BUF_FLITS / 2;
+    write_all();
+    repeat (2) step();
+
+    for (int addr = 0; addr < BUF_FLITS; addr++) begin
+      if (addr_flit[addr] >= 0) begin
+        stored.push_back(addr);
+      end else begin
+        free_addr.push_back(addr);
+      end
+    end
+    stored.shuffle();
+    free_addr.shuffle();
+    for (int count = 0; count < stored.size() / 2; count++) begin
+      if (count % 2 == 0) begin
+        singles.push_back(stored[count]);
+        flit_single_error[addr_flit[stored[count]]] = 1'b1;
+        flip(addr_t'(stored[count]), pick(0, RAM_W - 1));
+      end else begin
+        doubles.push_back(stored[count]);
+        flit_double_error[addr_flit[stored[count]]] = 1'b1;
+        index = pick(0, NUM_WORDS - 1);
+        flip(addr_t'(stored[count]), ram_bit(index, 3));
+        flip(addr_t'(stored[count]), ram_bit(index, WORD_W + 2));
+      end
+    end
+    for (int count = 0; count < 4 && count < free_addr.size(); count++) begin
+      index = pick(0, NUM_WORDS - 1);
+      flip(addr_t'(free_addr[count]), ram_bit(index, 0));
+      flip(addr_t'(free_addr[count]), ram_bit(index, CODE_W - 1));
+    end
+
+    foreach (scrub_visits[addr]) begin
+      scrub_visits[addr] = 0;
+      scrub_double_reports[addr] = 0;
+    end
+    reports_before = scrub_reports;
+    writes_before = scrub_writes;
+    passes = scrub_passes;
+    cfg.scrub_interval = LIMIT_W'(Interval);
+    for (int guard = 0; scrub_passes < passes + 2; guard++) begin
+      if (guard == 4 * BUF_FLITS * Interval) begin
+        fail("scrub made no two passes");
+        break;
+      end
+      step();
+    end
+    cfg.scrub_interval = '0;
+    repeat (6) step();
+
+    if (scrub_writes - writes_before != singles.size()) begin
+      fail($sformatf(
+           "%0d write-backs for %0d single-bit faults", scrub_writes - writes_before, singles.size()
+           ));
+    end
+    foreach (singles[count]) begin
+      if (flit_single_error[addr_flit[singles[count]]]) begin
+        fail($sformatf("single-bit fault at address %0d not corrected", singles[count]));
+      end
+    end
+    foreach (doubles[count]) begin
+      if (scrub_visits[doubles[count]] < 2 ||
+          scrub_double_reports[doubles[count]] != scrub_visits[doubles[count]]) begin
+        fail($sformatf(
+             "double-bit fault at address %0d reported %0d times in %0d visits",
+             doubles[count],
+             scrub_double_reports[doubles[count]],
+             scrub_visits[doubles[count]]
+             ));
+      end
+    end
+    if (scrub_reports - reports_before != singles.size() + 2 * doubles.size()) begin
+      fail($sformatf("%0d scrub reports", scrub_reports - reports_before));
+    end
+    $display("MEASURE scrub hold: %0d single-bit and %0d double-bit faults in %0d stored flits",
+             singles.size(), doubles.size(), stored.size());
+
+    // the link opens with the scrub still running, reads of corrected flits see no error
+    cfg.scrub_interval = LIMIT_W'(1);
+    read_percent = 100;
+    pop_percent = 100;
+    repeat (BUF_FLITS + 4 * MAX_PKT_LEN) step();
+    cfg.scrub_interval = '0;
+  endtask
+
+  // A corrected word is not written back when its flit is read while the scrub checks it or
+  // waits to write it, or when the drain frees it.
+  task automatic run_scrub_drop();
+    int flit;
+    int writes_before;
+    int triggers_before;
+    set_phase(PHASE_SCRIPT);
+    fixed_flow = 1;
+    fixed_length = 1;
+    writes_before = scrub_writes;
+    triggers_before = scrub_triggers;
+    cfg.scrub_interval = LIMIT_W'(1);
+
+    for (int state = 1; state <= 2; state++) begin
+      write_budget = 1;
+      write_all();
+      repeat (3) step();
+      flit = flit_data.size() - 1;
+      flit_single_error[flit] = 1'b1;
+      flip(flit_addr[flit], pick(0, RAM_W - 1));
+      scrub_trigger_addr  = flit_addr[flit];
+      scrub_trigger_state = state;
+      for (int guard = 0; guard < 4 * BUF_FLITS && !flit_read[flit]; guard++) step();
+      repeat (4) step();
+    end
+
+    // a poisoned head ends its packet, the drain frees the next flit while the scrub checks it
+    fixed_length = 2;
+    force_poison_position = 0;
+    write_budget = 2;
+    write_all();
+    force_poison_position = -1;
+    repeat (3) step();
+    flit = flit_data.size() - 1;
+    if (flit_addr[flit][ADDR_W-1-:BANK_W] == flit_addr[flit-1][ADDR_W-1-:BANK_W]) begin
+      fail("poisoned head and its next flit in one bank");
+    end
+    flit_single_error[flit] = 1'b1;
+    flip(flit_addr[flit], pick(0, RAM_W - 1));
+    scrub_trigger_addr  = flit_addr[flit];
+    scrub_trigger_state = 0;
+    for (int guard = 0; guard < 4 * BUF_FLITS && addr_flit[flit_addr[flit]] == flit; guard++)
+      step();
+    repeat (4) step();
+    cfg.scrub_interval = '0;
+
+    if (scrub_triggers - triggers_before != 3 || scrub_writes != writes_before) begin
+      fail($sformatf(
+           "%0d of 3 directed reads, %0d write-backs",
+           scrub_triggers - triggers_before,
+           scrub_writes - writes_before
+           ));
+    end
+  endtask
+
+  // Flow 0 holds two packets and both are popped. A third is appended alone, and a fourth is
+  // appended in the cycle of the pop of the third, which must leave the fourth at the head. The
+  // pop that emptied the queue left no pending head update but its flow in the pending register.
+  task automatic run_queue_refill();
+    set_phase(PHASE_SCRIPT);
+    read_percent = 100;
+    fixed_flow   = 0;
+    fixed_length = 1;
+    pop_percent  = 0;
+    write_budget = 2;
+    write_all();
+    repeat (2) step();
+    pop_percent = 100;
+    pop_only = 0;
+    repeat (6) step();
+    pop_percent  = 0;
+    write_budget = 2;
+    step();
+    step();
+    pop_percent = 100;
+    repeat (8) step();
+    pop_only = -1;
+  endtask
+
+  // The stall stomp comes in the cycle in which the intake writes the stomp flit that closes the
+  // packet after a missing tail. The added flit ends the packet and the stomp flit is drained.
+  task automatic run_stall_on_tail();
+    set_phase(PHASE_SCRIPT);
+    read_percent = 100;
+    fixed_flow   = 2;
+    fixed_length = 3;
+    write_budget = 2;
+    repeat (8) step();
+    if (!fbuf_guard_starved) begin
+      fail("packet not starved before the stomp flit");
+    end
+    force_stomp_next = 1'b1;
+    write_budget = 1;
+    stall_pulse = 1'b1;
+    step();
+    stall_pulse  = 1'b0;
+    write_budget = 0;
+    repeat (8) step();
+  endtask
+
+  // A double-bit end comes in the cycle in which the intake links the next flit of the packet,
+  // once a body flit and once the tail.
+  task automatic run_ecc_end_on_link();
+    set_phase(PHASE_SCRIPT);
+    read_percent = 100;
+    fixed_flow   = 3;
+    for (int length = MAX_PKT_LEN; length >= 3; length = (length == 3) ? 0 : 3) begin
+      fixed_length = length;
+      force_double_position = 1;
+      write_budget = 2;
+      repeat (8) step();
+      force_double_position = -1;
+      write_on_ecc_end = 1'b1;
+      write_budget = 1;
+      repeat (6) step();
+      write_on_ecc_end = 1'b0;
+      write_budget = 0;
+      repeat (MAX_PKT_LEN + 8) step();
+    end
+  endtask
+
   task automatic check_codec(logic [CODE_W-1:0] error, bit expect_corrected,
                              bit expect_uncorrectable);
     codec_received = {codec_check, codec_data} ^ error;
@@ -1231,6 +1563,12 @@ module tb_fbuf;
     drain_end_due = 1'b0;
     guard_fbuf_stall_stomp = 1'b0;
     burst_on = 1'b1;
+    scrub_trigger_state = -1;
+    force_stomp_next = 1'b0;
+    write_on_ecc_end = 1'b0;
+    foreach (addr_flit[addr]) begin
+      addr_flit[addr] = -1;
+    end
     errors = 0;
     cycles = 0;
     repeat (3) @(negedge clk);
@@ -1254,12 +1592,23 @@ module tb_fbuf;
         run_stomp();
         run_stall();
       end
+      "fbuf_scrub": begin
+        run_scrub_hold();
+        run_scrub_drop();
+      end
+      "fbuf_review": begin
+        run_queue_refill();
+        run_stall_on_tail();
+        run_ecc_end_on_link();
+      end
       default: begin
         run_bank_concentration();
         run_own_successor();
         run_phase(PHASE_LONE, 1000);
         run_phase(PHASE_LONE_GAPS, 1000);
         run_phase(PHASE_FEW, 4000);
+        // the scrub runs at its fastest under traffic, next to the read path's own reports
+        cfg.scrub_interval = LIMIT_W'(1);
         run_phase(PHASE_MANY, 4000);
         run_phase(PHASE_SLOW, 4000);
         run_phase(PHASE_BURST, 4000);
@@ -1268,6 +1617,7 @@ module tb_fbuf;
       end
     endcase
 
+    cfg.scrub_interval = '0;
     set_phase(PHASE_DRAIN);
     drain_cycles = 0;
     while (!all_done() && drain_cycles < 20 * BUF_FLITS + 1000) begin
@@ -1283,6 +1633,16 @@ module tb_fbuf;
     end
     if (int'(fbuf_free_count) != BUF_FLITS) begin
       fail($sformatf("free count %0d after the drain", fbuf_free_count));
+    end
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      if (flow_stored[flow] != flow_released[flow]) begin
+        fail($sformatf(
+             "flow %0d stored %0d flits and released %0d",
+             flow,
+             flow_stored[flow],
+             flow_released[flow]
+             ));
+      end
     end
     // errors in flits that were drained are never seen
     single_injected = 0;
@@ -1304,7 +1664,7 @@ module tb_fbuf;
       fail($sformatf("lone flow sent %0d flits in %0d cycles", lone_sent, lone_cycles));
     end
     if (test != "fbuf_corner" && test != "fbuf_secded" && test != "fbuf_bank" &&
-        test != "fbuf_stomp" &&
+        test != "fbuf_stomp" && test != "fbuf_scrub" && test != "fbuf_review" &&
         (pop_empty_appended == 0 || pop_one_appended == 0 ||
                                   cut_through == 0 || next_cycle_reads == 0)) begin
       fail("same-cycle append and pop or cut-through not exercised");
