@@ -487,10 +487,18 @@ cycle each flit is stored, so the register should be written while no packet is 
      - yes
    * - single-bit ECC error on a buffer read
      - corrected, counted ``ecc_corrected``, logged with the address
-     - yes (the scrub is not built)
+     - yes
+   * - single-bit ECC error found by the scrub
+     - corrected in place, counted ``ecc_corrected``, logged with the address and flow 0 (see
+       "Scrub")
+     - yes
    * - double-bit ECC error on a buffer read
      - the flit is sent with ``stomp`` set; counted ``ecc_uncorrectable``, logged; the flow is
        quarantined (FlowInit instead of the charge, held for software with CTRL.QUARANTINE_HOLD)
+     - yes
+   * - double-bit ECC error found by the scrub in a stored flit
+     - left in place, counted ``ecc_uncorrectable``, logged with the address and flow 0; the packet
+       ends when the flit is read
      - yes
    * - flowtab parity error
      - the flow gets a fresh quantum (a damaged phi is rewritten from the configured quantum);
@@ -549,6 +557,27 @@ The added flit of the stall watchdog is not a stored flit, so it does not count 
 ``pkt_in``. When the packet ends at flit k+1, flit k leaves as it is and only flit k+1 carries
 ``stomp``. A packet cut while it is still arriving counts its stored flits in ``flit_in`` and, once,
 in ``pkt_in``.
+
+Scrub
+-----
+
+The scrub walks the buffer addresses in order and visits one address every ``SCRUB_INTERVAL``
+cycles, so a pass over the buffer takes ``BUF_FLITS`` x ``SCRUB_INTERVAL`` cycles (65,536 cycles at
+the reset value). A value of 0 stops the walk. The scrub uses only RAM cycles that the link and the
+intake leave free, so it never delays a flit, and a visit waits while its bank is busy. A free
+entry is passed over without a read.
+
+A single-bit error in a stored flit is corrected by writing the word back. The write-back is dropped
+when the flit is read, drained or replaced in the meantime. A flit read in the meantime is corrected
+and counted by that read. A double-bit error in a stored flit is not repaired. It is counted and
+logged at every pass until the flit is read, and that read ends the packet as described above.
+Errors in free entries are neither counted nor logged.
+
+A scrub event counts once in ``ecc_corrected`` or ``ecc_uncorrectable`` and sets the matching
+interrupt bit like a read error. Its error log entry has the address in the info field and flow 0,
+because the buffer does not keep the flow of a stored flit. When a read reports an ECC error in the
+same cycle, the scrub event follows in a later cycle, so no event is lost. The counters therefore
+include repeated reports of one double-bit error and cannot be read as a count of damaged flits.
 
 Registers
 ---------

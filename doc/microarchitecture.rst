@@ -78,13 +78,13 @@ Buffer
 ------
 
 Each of the four banks is a single-port RAM of ``BANK_DEPTH`` words of 288 bits (256 data bits and
-four (72,64) SECDED check bytes), behind the ``ro_ram_sp`` wrapper. In a cycle the read engine
-reads one bank and the ingress writes another. The allocator keeps a free bitmap and a registered
-first-free index per bank and writes to a bank other than the one being read. When every free
-entry is in the bank being read, the read goes ahead and the write waits in the ingress. A read is
-never delayed by a write, and a read engine that waits for a flit still held in the ingress issues
-no read, so the write always proceeds. The free count is kept
-apart from the bitmaps, so the guard's accounting check compares independent bookkeeping.
+four (72,64) SECDED check bytes), behind the ``ro_ram_sp`` wrapper. In a cycle the read engine reads
+one bank, the ingress writes another and the scrub may use a third. The allocator keeps a free
+bitmap and a registered first-free index per bank and writes to a bank other than the one being
+read. When every free entry is in the bank being read, the read goes ahead and the write waits in
+the ingress. A read is never delayed by a write, and a read engine that waits for a flit still held
+in the ingress issues no read, so the write always proceeds. The free count is kept apart from the
+bitmaps, so the guard's accounting check compares independent bookkeeping.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +96,7 @@ apart from the bitmaps, so the guard's accounting check compares independent boo
    * - data RAM
      - 1,024 x 288
      - address
-     - ingress
+     - ingress, scrub write-back
    * - flit link (next, next is last, next valid, marks)
      - 1,024
      - address
@@ -145,6 +145,20 @@ flits are part of ``fbuf_guard_read_count``. One packet is drained at a time and
 for the engine. While one waits, the read engine issues no read, so no other packet can end. A rest
 holds at most ``MAX_PKT_LEN`` - 1 flits, so the waiting packet starts, and the read engine resumes,
 within ``MAX_PKT_LEN`` - 1 cycles.
+
+The scrub holds one address at a time. A timer sets a visit due every ``cfg.scrub_interval``
+cycles. A due visit of a free address (looked up in the free bitmap) only advances the address. A
+stored one is read in a cycle in which its bank is neither read by the read engine nor written by
+the ingress, so the allocator and the read engine never see the scrub. The word is decoded in the
+next cycle by a second set of SECDED decoders. A corrected word is registered, re-encoded and
+written back in the next cycle in which its bank is again free. A stale flag is set when the
+address is read, freed by the drain or written from the cycle of the scrub read on, and a stale
+word is dropped without a write-back or report. A double-bit error is reported from the decode
+cycle when the address is not stale. The scrub then moves to the next address.
+
+The scrub report is held in a register and goes out in the first cycle in which the read path has
+no ECC report, because ``fbuf_events`` carries one ``ecc_corrected`` bit per cycle. No new visit
+starts while a report waits. The report carries flow 0, since no flow is stored per address.
 
 If the ended packet is still open at the buffer, the buffer aborts it at intake in the cycle of the
 end (``fbuf_ing_abort_valid``). The ingress reports the flits stored so far as a stored packet, a
