@@ -335,7 +335,7 @@ module ro_fbuf
   assign ecc_uncorrectable_s4 = read_valid_s4 && !read_info_s4.added && (|word_uncorrectable_s4);
 
   // A double-bit error makes its flit the last unless the next flit was read right behind it,
-  // which then takes the tail and stomp instead.
+  // which then takes the tail and stomp instead and the bad flit leaves as it is.
   assign last_s4 = read_info_s4.last || stomp_next_s4;
   assign ecc_error_s4 = ecc_uncorrectable_s4 && !last_s4;
 
@@ -344,7 +344,8 @@ module ro_fbuf
           flow : read_info_s4.flow,
           head: read_info_s4.head,
           tail: last_s4 || (ecc_uncorrectable_s4 && !read_issue_s3),
-          stomp: read_info_s4.stomp || stomp_next_s4 || ecc_uncorrectable_s4
+          stomp: read_info_s4.stomp || stomp_next_s4 ||
+                 (ecc_uncorrectable_s4 && (last_s4 || !read_issue_s3))
       };
 
   // an uncorrectable word outranks a corrected one in the single report

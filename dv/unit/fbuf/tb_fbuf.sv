@@ -609,8 +609,9 @@ module tb_fbuf;
       check_added();
       return;
     end
-    expect_stomp = flit_marked[flit] || flit_double_error[flit] || flit_forced[flit];
+    // a double-bit flit leaves as it is when the flit behind it ends the packet
     expect_tail  = flit_tail[flit] || flit_poison[flit] || flit_forced[flit];
+    expect_stomp = flit_marked[flit] || flit_forced[flit] || (flit_double_error[flit] && expect_tail);
     if (!flit_double_error[flit] && fbuf_egr_flit_s5.data !== flit_data[flit]) begin
       fail($sformatf("flit %0d data mismatch", flit));
     end
