@@ -555,8 +555,8 @@ charged for the flits it sent, the ending flit included, except after a double-b
 
 The added flit of the stall watchdog is not a stored flit, so it does not count in ``flit_in`` or
 ``pkt_in``. When the packet ends at flit k+1, flit k leaves as it is and only flit k+1 carries
-``stomp``. A packet cut while it is still arriving counts its stored flits in ``flit_in`` and, once,
-in ``pkt_in``.
+``stomp``. A packet cut while it is still arriving counts its stored flits in ``flit_in`` but is not
+counted in ``pkt_in``, because its tail is never stored.
 
 Scrub
 -----
