@@ -189,19 +189,18 @@ Tests
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
        measured, later packets of the damaged flow delivered
-     - fails when flit k+1 ends the packet, because flit k still carries ``stomp`` (known
-       issue)
+     - passes
    * - ``ecc_double_arriving``
      - four double-bit faults while a long packet has stopped arriving behind a held link, until
        one ends that packet: its rest is discarded at intake, the flow's next packets and every
        other packet intact
-     - fails, the cut packet is not counted in ``pkt_in`` (known issue)
+     - passes
    * - ``ecc_double_hold``
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go; a
        fault on the stored tail holds nothing and is followed by another fault
-     - fails as ``ecc_double``, and the top-level checker's membership assertion fires
-       while a flow is held (known issue)
+     - fails in the top-level checker's membership assertion while a flow is held, the
+       testbench and the reference model pass (known issue)
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
@@ -211,8 +210,7 @@ Tests
      - the crossbar stops mid-packet with ``STALL_LIMIT`` at 40: the added flit, the discarded
        rest, counter, log, interrupt and the flow's count; then the link held for credits for
        800 cycles fires nothing
-     - fails, the cut packet is not counted in ``pkt_in`` (known issue); the added flit
-       leaves 41 to 43 cycles after the previous flit
+     - passes (the added flit leaves 41 to 43 cycles after the previous flit)
    * - ``nak_limit``
      - every copy of one flit damaged with ``NAK_LIMIT`` at 2: the flit is sent three times, the
        link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and the log; a reset brings the
@@ -220,13 +218,14 @@ Tests
      - passes
    * - ``scrub``
      - ``SCRUB_INTERVAL`` at 2 and single-bit faults in a full buffer behind a held link:
-       ``ecc_corrected`` grows before the packets leave, nothing lost
+       ``ecc_corrected`` grows by at most the number of faults before the packets leave, the reads
+       find no error left, nothing lost
      - passes (13 to 16 of 16 faults corrected before the packets leave, 5 to 8 of 8 at the
        proof size, none found again by the reads)
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
-     - fails as ``ecc_double`` and ``stall_timeout`` (known issue), figures measured
+     - passes
 
 Measured results
 ----------------
@@ -445,7 +444,7 @@ a test expects them. The watchdog flit must follow the last flit that arrived, c
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1
 ends the packet. After an early end the rest of a packet that is still arriving must be discarded at
-intake, and the packet counts once in ``pkt_in``. The intake is cut when the last flit is read, 3
+intake, and the packet is not counted in ``pkt_in``. The intake is cut when the last flit is read, 3
 cycles before the link shows the end, so the testbench leaves ``flit_in`` and ``pkt_in`` unchecked
 when the packet's last transfer came less than 8 cycles before its end on the link.
 

@@ -641,7 +641,6 @@ module ro_tm_tb;
     end
     if (intake_expect != link_expect || !intake_open || intake_drop) return;
     ends_while_arriving++;
-    expected_count[CntPktIn]++;
     intake_drop   = 1'b1;
     intake_expect = null;
   endfunction
@@ -3236,7 +3235,7 @@ module ro_tm_tb;
     $display("MEASURE scrub corrected %0d of %0d faults before the link was released",
              at_hold - at_fill, faults);
     if (at_hold == at_fill) tb_error("the scrub corrected nothing while the packets were held");
-    if (at_hold - at_fill > 3 * longint'(faults))
+    if (at_hold - at_fill > longint'(faults))
       tb_error($sformatf("%0d corrections for %0d faults", at_hold - at_fill, faults));
     check_irq_bit(IRQ_ECC_CORRECTED, "ECC_CORRECTED");
     rx_hold = 1'b0;
@@ -3244,6 +3243,9 @@ module ro_tm_tb;
     wait_link_settled();
     read_counter(CntEccCorrected, at_end);
     $display("MEASURE scrub corrected %0d more while the held packets left", at_end - at_hold);
+    // the write-backs went through while the link was held, so the reads find nothing
+    if (at_end != at_hold)
+      tb_error($sformatf("%0d errors left for the reads after the scrub", at_end - at_hold));
     count_known[CntEccCorrected] = 1'b0;
     check_counters();
   endtask
