@@ -184,7 +184,7 @@ Tests
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
        interrupt and log
-     - passes (11 to 13 of 15 or 16 faults corrected, 5 or 6 of 9 to 11 at the proof size)
+     - passes (11 to 15 of 14 to 18 faults corrected, 3 to 6 of 8 to 11 at the proof size)
    * - ``ecc_double``
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
@@ -317,7 +317,7 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
 
 The ``recovery`` test runs the ``nak``, ``lost_ack``, ``damaged_ack`` (60 cycles), ``ecc_double``
 and ``stall_timeout`` events in one simulation. The ``ecc_double`` and ``stall_timeout`` figures
-come from it and from ``ecc_double`` over seeds 1 to 4. The replay timer started the replay 100
+come from it and from ``ecc_double`` over seeds 1 to 8. The replay timer started the replay 100
 cycles after the last accepted acknowledge with ``REPLAY_TIMEOUT`` at 96, and 104 to 105 cycles
 after it at 100, within the 10 cycles that the test allows for the start and the read pipeline.
 With the window full, all 64 flits were resent.
