@@ -159,10 +159,12 @@ Tests
      - four link flits damaged under full load, one NAK and one replay each, recovery measured
      - passes
    * - ``replay_lost_ack``
-     - every ACK lost for 1, 20, 60 and 120 cycles under full load, recovery measured
+     - every ACK lost for 1, 20, 60 and 120 cycles under full load with ``REPLAY_TIMEOUT`` at
+       256, recovery measured
      - passes
    * - ``replay_damaged_ack``
-     - every ACK damaged for 1, 20, 60 and 120 cycles under full load, recovery measured
+     - every ACK damaged for 1, 20, 60 and 120 cycles under full load with ``REPLAY_TIMEOUT``
+       at 256, recovery measured
      - passes
    * - ``replay_timeout``
      - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, log
@@ -171,7 +173,8 @@ Tests
      - a replayed flit damaged and its NAK taken while the replay waits for credits
      - passes
    * - ``replay_window_full``
-     - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent
+     - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent,
+       ``REPLAY_TIMEOUT`` at 256
      - passes
    * - ``replay_credits``
      - credits withheld during a replay for longer than the replay timeout, no timer replay

@@ -44,6 +44,7 @@ module ro_tm_tb;
   localparam longint StallLatest = longint'(StallLimitTest) + longint'(StallSlack);
   localparam int RamBitW = $clog2(RamWordW);
   localparam longint IntakeCutWindow = 8;
+  localparam int LongReplayTimeout = 256;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -2444,6 +2445,8 @@ module ro_tm_tb;
   task automatic test_replay_ack_outage(bit damage);
     int lengths[$] = '{1, 20, 60, 120};
     replay_counts_exact = 1'b1;
+    // the timer must outlast the longest outage, so that the repeated ACK alone recovers
+    reg_write(RegReplayTimeout, LongReplayTimeout);
     start_load();
     foreach (lengths[i]) ack_outage(damage, lengths[i]);
     stop_load();
@@ -2537,6 +2540,8 @@ module ro_tm_tb;
     longint replayed_before;
     int normal_delay = rx_ack_delay;
     replay_counts_exact = 1'b1;
+    // late ACKs must not start the timer
+    reg_write(RegReplayTimeout, LongReplayTimeout);
     rx_ack_delay = 3 * AckLoopCycles;
     start_load();
     for (int i = 0; i < 2; i++) begin
