@@ -7,6 +7,8 @@ module ro_formal_lists
     input logic                        service_valid_q,
     input flow_t                       service_flow_q,
     input logic                        service_backlog_q,
+    input logic        [NUM_FLOWS-1:0] held_backlog_q,
+    input logic        [NUM_FLOWS-1:0] release_request_q,
     input round_t                      rc_q,
     input logic                        append_valid_s2,
     input flow_t                       append_flow_s2,
@@ -143,7 +145,11 @@ module ro_formal_lists
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       in_service[flow] = service_valid_q && service_flow_q == flow_t'(flow);
-      if (rst_n) begin
+      if (rst_n && state_q[flow] == FLOW_QUARANTINED) begin
+        assert (!member_q[flow] && !in_service[flow]);
+        assert (held_backlog_q[flow] == (packets_q[flow] != '0));
+      end else if (rst_n) begin
+        assert (!held_backlog_q[flow] && !release_request_q[flow]);
         assert (member_q[flow] == (packets_q[flow] != '0 && !in_service[flow]));
         assert (state_q[flow] == (member_q[flow] ? FLOW_QUEUED :
                                   in_service[flow] ? FLOW_IN_SERVICE : FLOW_IDLE));
@@ -236,6 +242,8 @@ bind `RO_FORMAL_TARGET ro_formal_lists u_formal_lists (
     .service_valid_q    (u_ebrr.service_valid_q),
     .service_flow_q     (u_ebrr.service_flow_q),
     .service_backlog_q  (u_ebrr.service_backlog_q),
+    .held_backlog_q     (u_ebrr.held_backlog_q),
+    .release_request_q  (u_ebrr.release_request_q),
     .rc_q               (u_ebrr.rc_q),
     .append_valid_s2    (sched_fbuf_append_valid_s2),
     .append_flow_s2     (sched_fbuf_append_s2.flow),

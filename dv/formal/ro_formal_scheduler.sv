@@ -11,6 +11,11 @@ module ro_formal_scheduler
     input logic                     head_single_s1,
     input logic                     tail_read_s3,
     input len_t                     tail_len_s3,
+    input logic                     tail_ecc_error_s3,
+    input logic                     tail_added_s3,
+    input logic                     quarantine_hold,
+    input logic                     release_valid,
+    input flow_t                    release_flow,
     input logic                     quantum_write_valid,
     input flow_t                    quantum_write_flow,
     input quantum_t                 quantum_write_value,
@@ -21,12 +26,15 @@ module ro_formal_scheduler
     input quantum_t                 table_phi_s3,
     input logic                     table_fresh_s3,
     input logic                     table_parity_error,
+    input logic                     table_phi_bad_s3,
+    input quantum_t                 table_quantum_s3,
     input flow_t                    table_sweep_flow,
     input flow_t                    list_head_s2,
     input logic     [NUM_LISTS-1:0] list_occupied
 );
 
   logic rst_sync_n;
+  csr_cfg_t cfg;
 
   // ingress side
   logic ing_sched_lookup_valid_s1;
@@ -44,6 +52,8 @@ module ro_formal_scheduler
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
   quantum_t sched_csr_quantum_read_value;
+  logic sched_csr_held_valid;
+  flow_t sched_csr_held_flow;
   logic sched_guard_err_valid;
   err_report_t sched_guard_err;
   tm_events_t sched_events;
@@ -72,6 +82,11 @@ module ro_formal_scheduler
   quantum_t flowtab_ebrr_select_phi_s3;
   logic flowtab_ebrr_select_fresh_s3;
   logic flowtab_ebrr_select_parity_error_s3;
+  logic flowtab_ebrr_select_phi_bad_s3;
+  quantum_t flowtab_ebrr_select_quantum_s3;
+  logic ebrr_flowtab_release_valid_s2;
+  flow_t ebrr_flowtab_release_flow_s2;
+  logic ebrr_flowtab_release_queued_s2;
   round_t ebrr_flowtab_round;
   logic [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle;
   logic flowtab_ebrr_sweep_parity_error;
@@ -101,9 +116,15 @@ module ro_formal_scheduler
 
   assign rst_sync_n = rst_n;
 
+  // only the quarantine hold reaches the scheduler, releases may name any flow at any time
+  always_comb begin
+    cfg = '0;
+    cfg.quarantine_hold = quarantine_hold;
+  end
+
   // a head written in s1 is looked up and arrives in s2
   assign ing_sched_lookup_valid_s1 = head_valid_s1;
-  assign ing_sched_lookup_flow_s1 = head_flow_s1;
+  assign ing_sched_lookup_flow_s1  = head_flow_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,6 +189,8 @@ module ro_formal_scheduler
     fbuf_pkt_end_s3 = '0;
     fbuf_pkt_end_s3.flow = engine_flow_q;
     fbuf_pkt_end_s3.len = tail_len_s3;
+    fbuf_pkt_end_s3.ecc_error = tail_ecc_error_s3;
+    fbuf_pkt_end_s3.added = tail_added_s3;
   end
   assign fbuf_sched_need_s2 = !engine_active_q || fbuf_pkt_end_valid_s3;
 
@@ -206,6 +229,7 @@ module ro_formal_scheduler
   ro_ebrr u_ebrr (
       .clk                                 (clk),
       .rst_n                               (rst_sync_n),
+      .cfg                                 (cfg),
       .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
       .ing_sched_arrival_s2                (ing_sched_arrival_s2),
       .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),
@@ -225,12 +249,17 @@ module ro_formal_scheduler
       .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
       .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
       .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+      .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+      .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+      .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -245,6 +274,10 @@ module ro_formal_scheduler
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
       .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
       .alist_ebrr_occupied                 (alist_ebrr_occupied),
+      .csr_sched_release_valid             (release_valid),
+      .csr_sched_release_flow              (release_flow),
+      .sched_csr_held_valid                (sched_csr_held_valid),
+      .sched_csr_held_flow                 (sched_csr_held_flow),
       .sched_guard_err_valid               (sched_guard_err_valid),
       .sched_guard_err                     (sched_guard_err),
       .sched_events                        (sched_events)
@@ -259,6 +292,8 @@ module ro_formal_scheduler
   assign flowtab_ebrr_select_phi_s3 = table_phi_s3;
   assign flowtab_ebrr_select_fresh_s3 = table_fresh_s3;
   assign flowtab_ebrr_select_parity_error_s3 = table_parity_error;
+  assign flowtab_ebrr_select_phi_bad_s3 = table_phi_bad_s3;
+  assign flowtab_ebrr_select_quantum_s3 = table_quantum_s3;
   assign flowtab_ebrr_sweep_parity_error = table_parity_error;
   assign flowtab_ebrr_sweep_flow = table_sweep_flow;
   assign sched_csr_quantum_read_value = '0;
@@ -277,12 +312,17 @@ module ro_formal_scheduler
       .ebrr_flowtab_charge_flow_s2         (ebrr_flowtab_charge_flow_s2),
       .ebrr_flowtab_charge_credit_s2       (ebrr_flowtab_charge_credit_s2),
       .ebrr_flowtab_charge_ec_s2           (ebrr_flowtab_charge_ec_s2),
+      .ebrr_flowtab_release_valid_s2       (ebrr_flowtab_release_valid_s2),
+      .ebrr_flowtab_release_flow_s2        (ebrr_flowtab_release_flow_s2),
+      .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
+      .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
+      .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),

@@ -3,6 +3,9 @@ credit
 lists
 accounting
 top
+replay
+replay_copy
+secded
 
 [options]
 credit: mode prove
@@ -12,6 +15,10 @@ accounting: mode bmc
 accounting: depth 20
 top: mode bmc
 top: depth 16
+replay: mode prove
+replay_copy: mode bmc
+replay_copy: depth 20
+secded: mode prove
 timeout 600
 
 [engines]
@@ -19,21 +26,32 @@ credit: abc pdr
 lists: smtbmc yices
 accounting: smtbmc bitwuzla
 top: smtbmc bitwuzla
+replay: abc pdr
+replay_copy: smtbmc bitwuzla
+secded: abc pdr
 
 [script]
-credit: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_LISTS --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_credit.sv
+credit: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_LISTS --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_credit.sv ro_formal_faults.sv
 lists: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_TABLES --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_lists.sv
 accounting: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_accounting.sv
 top: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_credit.sv ro_formal_lists.sv
-credit: prep -top ro_formal_scheduler
+replay: read_slang -DRO_PROOF_SIZE --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
+replay_copy: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_REPLAY_COPY --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
+secded: read_slang -DRO_PROOF_SIZE --top ro_formal_secded -f rtl/ro_tm.f ro_formal_secded.sv
+credit: prep -flatten -top ro_formal_scheduler
+credit: cutpoint w:u_flowtab.u_credit_ram.store_rdata w:u_flowtab.u_phi_ram.store_rdata
 lists: prep -top ro_formal_scheduler
 accounting: prep -top ro_formal_top
 top: prep -top ro_formal_top
+replay: prep -top ro_formal_egress
+replay_copy: prep -top ro_formal_egress
+secded: prep -top ro_formal_secded
 
 [files]
 rtl ../../rtl
 credit: ro_formal_scheduler.sv
 credit: ro_formal_credit.sv
+credit: ro_formal_faults.sv
 lists: ro_formal_scheduler.sv
 lists: ro_formal_lists.sv
 accounting: ro_formal_top.sv
@@ -44,3 +62,8 @@ top: ro_formal_env.sv
 top: ro_formal_contract.sv
 top: ro_formal_credit.sv
 top: ro_formal_lists.sv
+replay: ro_formal_egress.sv
+replay: ro_formal_replay.sv
+replay_copy: ro_formal_egress.sv
+replay_copy: ro_formal_replay.sv
+secded: ro_formal_secded.sv
