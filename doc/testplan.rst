@@ -202,8 +202,7 @@ Tests
      - the same with CTRL.QUARANTINE_HOLD set: the damaged flow's packets stay while every other
        flow drains, QUARANTINE_FLOW names the flow, a write to QUARANTINE_RELEASE lets them go; a
        fault on the stored tail holds nothing and is followed by another fault
-     - fails in the top-level checker's membership assertion while a flow is held, the
-       testbench and the reference model pass (known issue)
+     - passes
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
