@@ -271,8 +271,9 @@ flight, the receiver repeats that ACK every 64 cycles, so a lost ACK costs no ti
 ``replay_timeout`` test turns the repeat off.
 
 Replays are predicted exactly in the directed tests, where each NAK starts one replay. The
-``replay`` and ``replay_timeout`` counters are not compared where a NAK or an unrepeated ACK may
-be lost.
+``replay`` and ``replay_timeout`` counters are not compared where any acknowledge may be lost,
+because the ACK repeat every 64 cycles can come after a replay timeout near its reset value of 96.
+The tests that need exact replay counts through long outages raise ``REPLAY_TIMEOUT`` to 256.
 
 After a link event the test waits for full rate, which is 32 accepted new flits in consecutive
 cycles under a load of 8 flows with 1- to 3-flit packets. The time from the event to the first

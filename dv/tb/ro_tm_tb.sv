@@ -1008,8 +1008,9 @@ module ro_tm_tb;
   endfunction
 
   // a lost NAK, or a lost last ACK that is not repeated, leaves the port to its replay timer
+  // the ACK repeat comes too late for a replay timeout near its reset value
   function automatic void lost_acknowledge(bit nak);
-    if (replay_counts_exact || !(nak || !rx_ack_repeat)) return;
+    if (replay_counts_exact) return;
     count_known[CntReplay] = 1'b0;
     count_known[CntReplayTimeout] = 1'b0;
   endfunction
@@ -3017,6 +3018,7 @@ module ro_tm_tb;
   task automatic test_ecc_double_arriving();
     int faults = 4;
     int pause_at = MAX_PKT_LEN * 15 / 16;
+    longint value;
     tb_packet packet;
     reg_write(RegScrubInterval, 0);
     rx_credit_delay = 1;
@@ -3044,9 +3046,20 @@ module ro_tm_tb;
     if (ends_while_arriving == 0) tb_error("no double-bit fault hit a packet that was arriving");
     for (int i = 0; i < 4; i++) send(1 + i % 2, random_range(1, max_length(8)));
     wait_drain();
-    expected_count[CntEccUncorrectable] = longint'(ecc_ends_seen);
     wait_link_settled();
+
+    // a fault on the flit that ends the packet anyway is counted without showing on the link
+    count_known[CntEccUncorrectable] = 1'b0;
     check_counters();
+    read_counter(CntEccUncorrectable, value);
+    if (value < longint'(ecc_ends_seen) || value > longint'(flips_done))
+      tb_error($sformatf(
+               "COUNTER[%0d] is %0d for %0d double-bit ends and %0d faults",
+               CntEccUncorrectable,
+               value,
+               ecc_ends_seen,
+               flips_done
+               ));
   endtask
 
   task automatic test_poison();
