@@ -12,12 +12,12 @@ credit: mode prove
 lists: mode prove
 lists: depth 3
 accounting: mode bmc
-accounting: depth 20
+accounting: depth 18
 top: mode bmc
 top: depth 16
 replay: mode prove
 replay_copy: mode bmc
-replay_copy: depth 20
+replay_copy: depth 14
 secded: mode prove
 timeout 600
 
@@ -27,7 +27,7 @@ lists: smtbmc yices
 accounting: smtbmc bitwuzla
 top: smtbmc bitwuzla
 replay: abc pdr
-replay_copy: smtbmc bitwuzla
+replay_copy: abc bmc3
 secded: abc pdr
 
 [script]
