@@ -56,8 +56,8 @@ elab:
 coverage:
 	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage
 
-# proofs at the proof size, outside CI until every unit's features are in
-FORMAL_TASKS := credit lists accounting top
+# proofs at the proof size; .ci/run calls make -j4 formal
+FORMAL_TASKS := credit lists accounting top replay replay_copy secded
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
 
 .PHONY: formal $(FORMAL_TARGETS)
