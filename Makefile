@@ -64,6 +64,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
 
 # every task has its own time-out in dv/formal/ro_tm.sby; make -j4 formal runs them side by side
 formal: $(FORMAL_TARGETS)
+	@echo "formal: $(words $(FORMAL_TASKS)) passed, 0 failed"
 
 $(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(BUILD)/formal
