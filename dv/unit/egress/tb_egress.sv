@@ -1378,6 +1378,15 @@ module tb_egress;
     rst_n = 1'b1;
     @(negedge clk);
 
+    // nothing counted at the first edge out of reset
+    if (flit_sent_count != 0 || pkt_sent_count != 0 || stomp_sent_count != 0 || nak_count != 0 ||
+        damaged_count != 0 || replay_count != 0 || timeout_count != 0 || corrected_count != 0 ||
+        uncorrectable_count != 0) begin
+      $error("events counted out of reset: timeouts %0d replays %0d naks %0d", timeout_count,
+             replay_count, nak_count);
+      errors++;
+    end
+
     // crc modules against the serial definition
     for (int i = 0; i < 200; i++) begin
       short_message = SHORT_W'({$urandom, $urandom});

@@ -205,6 +205,8 @@ module tb_fbuf;
   int scrub_trigger_state;
   addr_t scrub_trigger_addr;
   int scrub_triggers;
+  int scrub_rate_addr;
+  int scrub_rate_cycles[$];
   bit force_stomp_next;
   bit write_on_ecc_end;
 
@@ -538,6 +540,9 @@ module tb_fbuf;
     corrected = scrub_report_corrected.pop_front();
     addr = scrub_report_addr.pop_front();
     scrub_reports++;
+    if (int'(addr) == scrub_rate_addr) begin
+      scrub_rate_cycles.push_back(cycles);
+    end
     if (!fbuf_guard_err_valid || fbuf_events.ecc_corrected !== corrected ||
         fbuf_events.ecc_uncorrectable !== !corrected || fbuf_guard_err.flow !== '0 ||
         fbuf_guard_err.info !== 16'(addr) ||
@@ -610,7 +615,7 @@ module tb_fbuf;
       return;
     end
     // a double-bit flit leaves as it is when the flit behind it ends the packet
-    expect_tail  = flit_tail[flit] || flit_poison[flit] || flit_forced[flit];
+    expect_tail = flit_tail[flit] || flit_poison[flit] || flit_forced[flit];
     expect_stomp = flit_marked[flit] || flit_forced[flit] || (flit_double_error[flit] && expect_tail);
     if (!flit_double_error[flit] && fbuf_egr_flit_s5.data !== flit_data[flit]) begin
       fail($sformatf("flit %0d data mismatch", flit));
@@ -1427,6 +1432,66 @@ module tb_fbuf;
     end
   endtask
 
+  // One double-bit fault in a stored flit behind a held link is reported at every pass, and with
+  // only free entries around it a pass takes exactly BUF_FLITS x SCRUB_INTERVAL cycles.
+  task automatic run_scrub_rate();
+    localparam int Interval = 5;
+    localparam int Reports = 3;
+    int flit;
+    int index;
+    set_phase(PHASE_SCRIPT);
+    fixed_flow   = 2 % NUM_FLOWS;
+    fixed_length = 1;
+    pop_percent  = 0;
+    write_budget = 1;
+    write_all();
+    repeat (8) step();
+    if (int'(fbuf_free_count) != BUF_FLITS - 1) begin
+      fail($sformatf("scrub rate needs one stored flit, %0d entries free", fbuf_free_count));
+    end
+
+    flit = flit_data.size() - 1;
+    flit_double_error[flit] = 1'b1;
+    index = pick(0, NUM_WORDS - 1);
+    flip(flit_addr[flit], ram_bit(index, 3));
+    flip(flit_addr[flit], ram_bit(index, WORD_W + 2));
+    scrub_rate_addr = int'(flit_addr[flit]);
+    scrub_rate_cycles.delete();
+    cfg.scrub_interval = LIMIT_W'(Interval);
+    for (int guard = 0; scrub_rate_cycles.size() < Reports; guard++) begin
+      if (guard == (Reports + 1) * BUF_FLITS * Interval) begin
+        fail($sformatf(
+             "%0d of %0d scrub reports of address %0d",
+             scrub_rate_cycles.size(),
+             Reports,
+             scrub_rate_addr
+             ));
+        break;
+      end
+      step();
+    end
+    cfg.scrub_interval = '0;
+    scrub_rate_addr = -1;
+
+    for (int count = 1; count < scrub_rate_cycles.size(); count++) begin
+      if (scrub_rate_cycles[count] - scrub_rate_cycles[count-1] != BUF_FLITS * Interval) begin
+        fail($sformatf(
+             "scrub pass of %0d cycles at interval %0d, expected %0d",
+             scrub_rate_cycles[count] - scrub_rate_cycles[count-1],
+             Interval,
+             BUF_FLITS * Interval
+             ));
+      end
+    end
+    $display("MEASURE scrub pass %0d cycles at interval %0d",
+             scrub_rate_cycles.size() > 1 ? scrub_rate_cycles[1] - scrub_rate_cycles[0] : 0,
+             Interval);
+
+    read_percent = 100;
+    pop_percent  = 100;
+    repeat (4 * MAX_PKT_LEN) step();
+  endtask
+
   // Flow 0 holds two packets and both are popped. A third is appended alone, and a fourth is
   // appended in the cycle of the pop of the third, which must leave the fourth at the head. The
   // pop that emptied the queue left no pending head update but its flow in the pending register.
@@ -1565,6 +1630,7 @@ module tb_fbuf;
     guard_fbuf_stall_stomp = 1'b0;
     burst_on = 1'b1;
     scrub_trigger_state = -1;
+    scrub_rate_addr = -1;
     force_stomp_next = 1'b0;
     write_on_ecc_end = 1'b0;
     foreach (addr_flit[addr]) begin
@@ -1596,6 +1662,7 @@ module tb_fbuf;
       "fbuf_scrub": begin
         run_scrub_hold();
         run_scrub_drop();
+        run_scrub_rate();
       end
       "fbuf_review": begin
         run_queue_refill();
