@@ -2510,10 +2510,12 @@ package ro_ref_pkg;
               known = value[31:16] == '0;
             end
             REG_REPLAY_TIMEOUT: begin
-              timeout_previous = replay_timeout;
-              timeout_write_cycle = now;
-              replay_timeout = value[15:0];
-              known = value[31:16] == '0;
+              range_error = value > 32'hFFFF || (value != 0 && value < 64);
+              if (!range_error) begin
+                timeout_previous = replay_timeout;
+                timeout_write_cycle = now;
+                replay_timeout = value[15:0];
+              end
             end
             REG_SCRUB_INTERVAL: begin
               scrub_interval = value[15:0];
