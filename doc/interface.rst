@@ -539,9 +539,11 @@ charged for the flits it sent, the ending flit included, except after a double-b
 * A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
   loses no packet. The fresh quantum takes the flow's phi, or the configured quantum when phi
   itself is damaged. CTRL.QUARANTINE_HOLD does not apply to it.
-* A held flow keeps accepting arrivals, so with CTRL.QUARANTINE_HOLD set FLOW_CAP should be at most
-  ``BUF_FLITS`` - ``MAX_PKT_LEN``. A larger cap lets a held flow fill the buffer and stop the
-  intake for every flow.
+* A held flow keeps accepting arrivals. Once it holds more than ``BUF_FLITS`` - ``MAX_PKT_LEN``
+  flits it stops the intake for every flow, and its count can pass FLOW_CAP by up to
+  (``XOFF_LAG`` + 4) x ``MAX_PKT_LEN`` flits, so with CTRL.QUARANTINE_HOLD set FLOW_CAP should be
+  at most ``BUF_FLITS`` - (``XOFF_LAG`` + 5) x ``MAX_PKT_LEN`` (128 at full size), or flows should
+  be released promptly.
 * Stall timeout. When the packet in service has a credit and a window slot but its next flit has
   not arrived for ``STALL_LIMIT`` consecutive cycles (0 disables the watchdog), a flit of zero data
   with the packet's flow and ``tail`` and ``stomp`` set ends it, and the rest of that packet is
