@@ -455,5 +455,6 @@ Not covered
 -----------
 
 Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. A copy with an uncorrectable error in the replay buffer (sent with its
-CRC inverted) is not tested at the top level.
+to the unit testbenches. A copy with an uncorrectable error in the replay buffer (sent as a stomped
+tail of zero data) is not tested at the top level, and the reference model does not accept such a
+copy yet.

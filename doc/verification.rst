@@ -75,7 +75,7 @@ possible.
        with no gap or extra flit, zero fields while ``link_valid`` is low, no flit of an open
        packet earlier than 5 cycles after its transfer
    * - Replay
-     - copies equal to their first transmission or with an inverted ``crc``, the order rule of
+     - copies equal to their first transmission, the order rule of
        the link, every replay start after an accepted NAK or a timer expiry, the first copy
        within 6 cycles of a NAK, the timer expiry, the NAK limit
    * - Credits and window
@@ -173,8 +173,7 @@ A QUARANTINE_FLOW read is compared once the scheduler has reached its cycle, aga
 scheduler state. A flow shows from the second cycle after its end and no longer after a release
 write.
 
-Every double-bit end and every copy resent with an inverted ``crc`` counts in
-``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
+Every double-bit end counts in ``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
 because a fault on a flit that already ends its packet shows nothing on the link.
 
 Measurements
@@ -371,7 +370,9 @@ the window with a model of their own. The cases run at both sizes.
    * - single-bit error
      - one bit flipped in a data word and one in the fields of two copies
      - both corrected on replay and counted
+   * - broken copy
+     - two bits flipped in one word of a copy, and in the fields of the next copy
+     - each copy sent as a stomped tail of zero data with a good ``crc``, the link goes on
    * - nak limit
-     - two bits flipped in one word of a copy, ``NAK_LIMIT`` 2
-     - two copies sent with inverted CRC, the third replay refused, ``ERR_NAK_LIMIT`` logged and
-       the link silent
+     - the flit damaged on the wire at every arrival, ``NAK_LIMIT`` 2
+     - the third replay refused, ``ERR_NAK_LIMIT`` logged and the link silent
