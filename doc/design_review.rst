@@ -4,8 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and worked
 concrete cases through it. A second reading of the plan added six cases. Each row gives the failing
 case, its severity, the fix in the design or the reason for none, and the test or run that covers
-it. Test names are those of the top-level testbench (``make test``) unless a unit is named. A row
-whose feature is not built yet says so, and its test is listed in the known issues of the README.
+it. Test names are those of the top-level testbench (``make test``) unless a unit is named.
 
 First review
 ------------
@@ -41,16 +40,16 @@ First review
    * - A quarantined flow in no list was never released.
      - high
      - Quarantine acts by the flow's state (see the second review for the final rule).
-     - not built: quarantine
+     - ``ecc_double_hold`` (hold and release), ``ecc_double``
    * - A double-bit error is known only after the next flit was read.
      - high
      - The stomp goes on the packet's last flit in the read pipeline and the drain starts after the
        last read issued.
-     - not built: the stomped flit is sent in place, the rest of the packet is still sent
+     - ``ecc_double``, ``ecc_double_arriving``; buffer unit test ``fbuf_stomp``
    * - The stall watchdog dropped healthy packets while credits were exhausted.
      - high
      - The watchdog counts only cycles with a credit and a window slot but no flit to send.
-     - not built: watchdog; ``stall_waiting`` covers the held link without loss
+     - ``stall_timeout``; ``stall_waiting`` (a held link loses nothing)
    * - A bit flip in a link pointer could not be recovered.
      - medium
      - Pointer arrays are flops without check bits in this design; a pointer word held in RAM would
@@ -101,13 +100,13 @@ Second review
      - high
      - Rule changed: quarantine suspends scheduling only, the damaged packet alone is stomped and
        drained, and the flow returns with a fresh quantum and its queue intact.
-     - not built: quarantine
+     - ``ecc_double``, ``ecc_double_hold``, ``recovery``
    * - A stomp that closes a packet still open at intake corrupts the flow's flit count and can
        hold its xoff for good.
      - high
      - Rule added: the stored flits are counted before the released ones are taken off, and later
        flits of that packet change no count.
-     - not built: watchdog
+     - ``stall_timeout``, ``ecc_double_arriving``; ingress unit test (abort cases)
    * - After a port reset the crossbar's partly sent packet arrives without a head.
      - medium
      - Rule added: a flit with no packet open and no head is discarded and counted without

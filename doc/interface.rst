@@ -754,9 +754,9 @@ make the value out of range.
      - replay_timeout
 
 Error log types: 1 parity, 2 over-length, 3 missing tail, 4 head-less, 5 ECC corrected,
-6 ECC uncorrectable, 7 pointer, 8 flowtab parity, 9 stall, 10 damaged acknowledge, 11 NAK,
-12 replay timeout, 13 NAK limit, 14 accounting, 15 xoff discard. The log holds 16 entries; an
-error that finds it full sets the overflow flag.
+6 ECC uncorrectable, 8 flowtab parity, 9 stall, 10 damaged acknowledge, 11 NAK,
+12 replay timeout, 13 NAK limit, 14 accounting, 15 xoff discard. Type 7 is not used. The log holds
+16 entries; an error that finds it full sets the overflow flag.
 
 IRQ_STATUS bits are set by: ECC_CORRECTED by ``ecc_corrected``; ECC_UNCORRECTABLE by
 ``ecc_uncorrectable``; INGRESS by ``parity_error``, ``overlength``, ``missing_tail``,

@@ -213,7 +213,6 @@ package ro_pkg;
     ERR_HEADLESS = 4'd4,
     ERR_ECC_CORRECTED = 4'd5,
     ERR_ECC_UNCORRECTABLE = 4'd6,
-    ERR_POINTER = 4'd7,
     ERR_FLOWTAB_PARITY = 4'd8,
     ERR_STALL = 4'd9,
     ERR_ACK_DAMAGED = 4'd10,

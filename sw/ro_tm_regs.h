@@ -123,7 +123,6 @@
 #define RO_TM_ERR_HEADLESS          4u
 #define RO_TM_ERR_ECC_CORRECTED     5u
 #define RO_TM_ERR_ECC_UNCORRECTABLE 6u
-#define RO_TM_ERR_POINTER           7u
 #define RO_TM_ERR_FLOWTAB_PARITY    8u
 #define RO_TM_ERR_STALL             9u
 #define RO_TM_ERR_ACK_DAMAGED       10u
