@@ -100,7 +100,7 @@ Every port is synchronous to ``clk``. Structured ports use the packed types of `
    * - ``xbar_xoff``
      - out
      - ``NUM_FLOWS``
-     - per flow, high while the flow holds at least the flow cap (a register)
+     - per flow, high while the flow holds at least its own cap (a register)
    * - ``link_valid``
      - out
      - 1
@@ -169,13 +169,21 @@ a row. An entry counts as free from the cycle after the read of its flit (the re
 before the flit leaves on the link), so the decision for a flit transferred in cycle t counts the
 entries read up to cycle t-1.
 
-``xbar_xoff[f]`` is high while flow ``f`` holds at least ``FLOW_CAP`` flits in the buffer. A flow's
+``xbar_xoff[f]`` is high while flow ``f`` holds at least CAP[f] flits in the buffer. A flow's
 count grows by the packet's stored length when its tail is stored. It shrinks by the flits of an
 ended packet that the port frees without sending, when they are freed, and by the packet's sent
 length when its tail is read for the link. A tail transferred in cycle t is counted in
 ``xbar_xoff`` from cycle t+3 at the latest, and a tail that leaves on the link in cycle u is
-uncounted from cycle u at the latest. A new ``FLOW_CAP`` is applied to every flow within
-``NUM_FLOWS`` + 4 cycles of the write.
+uncounted from cycle u at the latest.
+
+Every flow has its own cap in the CAP window (see "Registers"), ``BUF_FLITS`` after reset, so a
+flow is held back only when it holds the whole buffer. A cap written by an access with ``pready``
+high in cycle w is used for ``xbar_xoff[f]`` from cycle w+2 on, and the old cap up to cycle w+1.
+The write itself discards nothing. A cap lowered to or below the flow's count raises
+``xbar_xoff[f]`` in cycle w+2, and the flow's stored packets and its open packet are kept and sent
+as usual. A cap raised above the count lowers ``xbar_xoff[f]`` in cycle w+2. A cap of 0 keeps
+``xbar_xoff[f]`` high, so every head of flow ``f`` first presented from cycle w+2+``XOFF_LAG`` on
+is discarded by the rule below.
 
 The crossbar reacts to ``xbar_xoff`` within ``XOFF_LAG`` cycles: it does not start presenting a head
 of flow ``f`` in cycle p if ``xbar_xoff[f]`` was high in cycle p - ``XOFF_LAG``. A head is presented
@@ -184,7 +192,8 @@ transfer. The port discards a head, with all flits of its packet, only if ``xbar
 was high in every cycle from p - ``XOFF_LAG`` to p, where p is the cycle in which that head was
 first presented. A crossbar that obeys ``xbar_xoff`` therefore never loses a packet, however long
 ``xbar_ready`` holds the head. A flow can exceed its cap by at most (``XOFF_LAG`` + 4) x
-``MAX_PKT_LEN`` flits.
+``MAX_PKT_LEN`` flits, except after its cap was lowered below its count, when the flits already
+stored and the packets accepted before the rule applies to them stay above the new cap.
 
 Link interface
 --------------
@@ -446,6 +455,21 @@ Requests that meet
      - both take effect
    * - two reports to the error log in one cycle
      - both are logged in the order ingress, buffer, scheduler, egress, as far as space allows
+   * - CAP[f] write (``pready`` in cycle w) and a change of flow f's count in cycle w or w+1
+     - both take effect; ``xbar_xoff[f]`` compares the count of each cycle with the old cap up to
+       cycle w+1 and with the new cap from w+2
+   * - CAP[f] write completing in the first cycle in which an access can complete after reset
+     - applied like any other cap write, from cycle w+2
+   * - write with ``pstrb`` other than 4'b1111 to IRQ_STATUS, a COUNTER, ERRLOG_POP, ERRLOG_CTRL
+       or QUARANTINE_RELEASE
+     - refused with ``pslverr``: no bit is cleared, the counter keeps counting, nothing is popped
+       or released
+   * - write with ``pstrb`` other than 4'b1111 to a QUANTUM or CAP entry
+     - refused with ``pslverr``, the entry keeps its value
+   * - scrub check of an address and an intake write of that address
+     - the word is dropped by the scrub, not reported and not marked
+   * - scrub report waiting for the log and an intake write of its address
+     - the report is still counted and logged, and the new flit at that address can be reported
 
 Errors
 ------
@@ -497,8 +521,8 @@ cycle each flit is stored, so the register should be written while no packet is 
        quarantined (FlowInit instead of the charge, held for software with CTRL.QUARANTINE_HOLD)
      - yes
    * - double-bit ECC error found by the scrub in a stored flit
-     - left in place, counted ``ecc_uncorrectable``, logged with the address and flow 0; the packet
-       ends when the flit is read
+     - left in place, counted ``ecc_uncorrectable`` and logged with the address and flow 0 once
+       until the address is written again; the packet ends when the flit is read
      - yes
    * - flowtab parity error
      - the flow gets a fresh quantum (a damaged phi is rewritten from the configured quantum);
@@ -539,11 +563,13 @@ charged for the flits it sent, the ending flit included, except after a double-b
 * A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
   loses no packet. The fresh quantum takes the flow's phi, or the configured quantum when phi
   itself is damaged. CTRL.QUARANTINE_HOLD does not apply to it.
-* A held flow keeps accepting arrivals. Once it holds more than ``BUF_FLITS`` - ``MAX_PKT_LEN``
-  flits it stops the intake for every flow, and its count can pass FLOW_CAP by up to
-  (``XOFF_LAG`` + 4) x ``MAX_PKT_LEN`` flits, so with CTRL.QUARANTINE_HOLD set FLOW_CAP should be
-  at most ``BUF_FLITS`` - (``XOFF_LAG`` + 5) x ``MAX_PKT_LEN`` (128 at full size), or flows should
-  be released promptly.
+* A held flow f keeps accepting arrivals up to its own cap CAP[f], which its count can pass by up
+  to (``XOFF_LAG`` + 4) x ``MAX_PKT_LEN`` flits. Once it holds more than ``BUF_FLITS`` -
+  ``MAX_PKT_LEN`` flits it stops the intake for every flow. With CTRL.QUARANTINE_HOLD set, the cap
+  of every flow that may be held should therefore be at most ``BUF_FLITS`` - (``XOFF_LAG`` + 5) x
+  ``MAX_PKT_LEN`` (128 at full size), or held flows should be released promptly. Software can
+  also write a lower cap for a flow once it is held, which stops its intake under the xoff rule
+  and keeps its stored packets.
 * Stall timeout. When the packet in service has a credit and a window slot but its next flit has
   not arrived for ``STALL_LIMIT`` consecutive cycles (0 disables the watchdog), a flit of zero data
   with the packet's flow and ``tail`` and ``stomp`` set ends it, and the rest of that packet is
@@ -569,28 +595,41 @@ the reset value). A value of 0 stops the walk. The scrub uses only RAM cycles th
 intake leave free, so it never delays a flit, and a visit waits while its bank is busy. A free
 entry is passed over without a read.
 
-A single-bit error in a stored flit is corrected by writing the word back. The write-back is dropped
-when the flit is read, drained or replaced in the meantime. A flit read in the meantime is corrected
-and counted by that read. A double-bit error in a stored flit is not repaired. It is counted and
-logged at every pass until the flit is read, and that read ends the packet as described above.
-Errors in free entries are neither counted nor logged.
+A single-bit error in a stored flit is corrected by writing the word back, and it is reported
+when the word is written back. The write-back and the report are dropped when the flit is read,
+drained or replaced in the meantime. A flit read in the meantime is corrected and counted by that
+read. A double-bit error in a stored flit is not repaired. The scrub reports it once and marks the
+address, and later passes neither count nor log the marked address again until an intake write
+stores a new flit there. The read of the flit reports the error again with its flow and ends the
+packet as described above. A word therefore gives at most one scrub report between two writes
+of its address (an intake write or a write-back), and a double-bit flit that the scrub finds
+before its read is counted twice in ``ecc_uncorrectable``. Errors in free entries are neither
+counted nor logged. A reset clears every mark.
 
 A scrub event counts once in ``ecc_corrected`` or ``ecc_uncorrectable`` and sets the matching
-interrupt bit like a read error. Its error log entry has the address in the info field and flow 0,
-because the buffer does not keep the flow of a stored flit. When a read reports an ECC error in the
-same cycle, the scrub event follows in a later cycle, so no event is lost. The counters therefore
-include repeated reports of one double-bit error and cannot be read as a count of damaged flits.
+interrupt bit like a read error. When a read reports an ECC error in the same cycle, the scrub
+event follows in a later cycle, so no event is lost. Its error log entry has the address in the
+info field and flow 0. The buffer keeps no flow per entry, because the flow of a stored flit is
+needed only by these reports. It would be a 1,024 x 9-bit RAM with a write on every stored flit.
+A corrected word loses no data, and an uncorrectable one is logged again with its flow by the read
+that ends its packet, which is also the event that quarantines the flow.
 
 Registers
 ---------
 
 The registers are 32 bits wide on APB4 at byte addresses. Every access takes exactly one wait
-state: ``pready`` is high in the second cycle of the access phase. ``pstrb`` and ``pprot`` are
-ignored and every write is of the whole word. ``pslverr`` is given with ``pready`` for an unmapped
-or unaligned address (read data 0, no effect) and for a value out of range (the register keeps its
-value). A write takes effect no later than the clock edge that completes the access, and a read returns the
-value before that edge.
-Writes to read-only registers are ignored without error.
+state: ``pready`` is high in the second cycle of the access phase. A write takes effect no later
+than the clock edge that completes the access, and a read returns the value before that edge.
+Every write is of the whole word and must have ``pstrb`` = 4'b1111. ``pstrb`` is ignored on reads,
+and ``pprot`` is ignored.
+
+``pslverr`` is given with ``pready`` in three cases, and the access then has no effect:
+
+* an unmapped or unaligned address (read data 0),
+* a write whose ``pstrb`` is not 4'b1111, at any address, read-only registers included,
+* a write of a value out of range (the register keeps its value).
+
+Other writes to read-only registers are ignored without error.
 
 .. list-table::
    :header-rows: 1
@@ -629,11 +668,6 @@ Writes to read-only registers are ignored without error.
      - 0
      - same bits; ``irq`` is a register equal in every cycle to the OR of (IRQ_STATUS AND
        IRQ_ENABLE)
-   * - 0x0020
-     - FLOW_CAP
-     - RW
-     - ``BUF_FLITS``
-     - flits a flow may hold before its xoff rises, 0 to ``BUF_FLITS``
    * - 0x0024
      - MAX_PKT_LEN
      - RW
@@ -701,9 +735,16 @@ Writes to read-only registers are ignored without error.
      - RW
      - ``MAX_PKT_LEN``
      - configured quantum of flow f, ``QUANTUM_MIN`` to ``QUANTUM_MAX``
+   * - 0x2000 + 4f
+     - CAP[f]
+     - RW
+     - ``BUF_FLITS``
+     - flits flow f may hold before ``xbar_xoff[f]`` rises, 0 to ``BUF_FLITS`` (see "Crossbar
+       interface")
 
 A field of a range-checked register is compared as the whole 32-bit ``pwdata``, so set upper bits
-make the value out of range.
+make the value out of range. The QUANTUM window (0x1000 to 0x1FFC) and the CAP window (0x2000 to
+0x2FFC) hold ``NUM_FLOWS`` words each, and their other addresses are unmapped.
 
 .. list-table::
    :header-rows: 1

@@ -2,13 +2,13 @@
 #define RO_TM_REGS_H
 
 /* byte offsets from the block base, values of the full-size build */
+/* registers take 32-bit writes only, a write with any byte strobe low gets an error response */
 
 #define RO_TM_ID_OFFSET             0x0000u
 #define RO_TM_CTRL_OFFSET           0x0004u
 #define RO_TM_STATUS_OFFSET         0x0008u
 #define RO_TM_IRQ_STATUS_OFFSET     0x0010u
 #define RO_TM_IRQ_ENABLE_OFFSET     0x0014u
-#define RO_TM_FLOW_CAP_OFFSET       0x0020u
 #define RO_TM_MAX_PKT_LEN_OFFSET    0x0024u
 #define RO_TM_STALL_LIMIT_OFFSET    0x0028u
 #define RO_TM_REPLAY_TIMEOUT_OFFSET 0x002Cu
@@ -21,9 +21,11 @@
 #define RO_TM_QUARANTINE_RELEASE_OFFSET 0x0054u
 #define RO_TM_COUNTER_BASE_OFFSET   0x0100u
 #define RO_TM_QUANTUM_BASE_OFFSET   0x1000u
+#define RO_TM_CAP_BASE_OFFSET       0x2000u
 
 #define RO_TM_COUNTER_OFFSET(index) (RO_TM_COUNTER_BASE_OFFSET + 4u * (unsigned)(index))
 #define RO_TM_QUANTUM_OFFSET(flow)  (RO_TM_QUANTUM_BASE_OFFSET + 4u * (unsigned)(flow))
+#define RO_TM_CAP_OFFSET(flow)      (RO_TM_CAP_BASE_OFFSET + 4u * (unsigned)(flow))
 
 /* sizes */
 #define RO_TM_NUM_FLOWS    512u
@@ -35,16 +37,15 @@
 #define RO_TM_ID_VALUE              0x524F0100u
 #define RO_TM_CTRL_RESET            0x00000000u
 #define RO_TM_IRQ_ENABLE_RESET      0x00000000u
-#define RO_TM_FLOW_CAP_RESET        1024u
 #define RO_TM_MAX_PKT_LEN_RESET     128u
 #define RO_TM_STALL_LIMIT_RESET     4096u
 #define RO_TM_REPLAY_TIMEOUT_RESET  96u
 #define RO_TM_SCRUB_INTERVAL_RESET  64u
 #define RO_TM_NAK_LIMIT_RESET       8u
 #define RO_TM_QUANTUM_RESET         128u
+#define RO_TM_CAP_RESET             1024u
 
 /* accepted write ranges, anything else gets an error response and is not stored */
-#define RO_TM_FLOW_CAP_MAX          1024u
 #define RO_TM_MAX_PKT_LEN_MIN       1u
 #define RO_TM_MAX_PKT_LEN_MAX       128u
 #define RO_TM_LIMIT16_MAX           0xFFFFu
@@ -53,6 +54,7 @@
 #define RO_TM_NAK_LIMIT_MAX         0xFFu
 #define RO_TM_QUANTUM_MIN           19u
 #define RO_TM_QUANTUM_MAX           4095u
+#define RO_TM_CAP_MAX               1024u
 
 /* CTRL */
 #define RO_TM_CTRL_QUARANTINE_HOLD_SHIFT 0u
@@ -89,13 +91,13 @@
 #define RO_TM_IRQ_ALL_MASK               0x000000FFu
 
 /* limit registers */
-#define RO_TM_FLOW_CAP_MASK       0x000007FFu
 #define RO_TM_MAX_PKT_LEN_MASK    0x000000FFu
 #define RO_TM_STALL_LIMIT_MASK    0x0000FFFFu
 #define RO_TM_REPLAY_TIMEOUT_MASK 0x0000FFFFu
 #define RO_TM_SCRUB_INTERVAL_MASK 0x0000FFFFu
 #define RO_TM_NAK_LIMIT_MASK      0x000000FFu
 #define RO_TM_QUANTUM_MASK        0x00000FFFu
+#define RO_TM_CAP_MASK            0x000007FFu
 
 /* ERRLOG_ENTRY, all zero while the log is empty */
 #define RO_TM_ERRLOG_ENTRY_TYPE_SHIFT 0u
