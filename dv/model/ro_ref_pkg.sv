@@ -89,7 +89,6 @@ package ro_ref_pkg;
   localparam logic [15:0] REG_STATUS = 16'h0008;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
-  localparam logic [15:0] REG_FLOW_CAP = 16'h0020;
   localparam logic [15:0] REG_MAX_PKT_LEN = 16'h0024;
   localparam logic [15:0] REG_STALL_LIMIT = 16'h0028;
   localparam logic [15:0] REG_REPLAY_TIMEOUT = 16'h002C;
@@ -102,6 +101,10 @@ package ro_ref_pkg;
   localparam logic [15:0] REG_QUARANTINE_RELEASE = 16'h0054;
   localparam int COUNTER_BASE = 'h0100;
   localparam int QUANTUM_BASE = 'h1000;
+  localparam int CAP_BASE = 'h2000;
+  // a cap written with pready in cycle w is used from w + 2
+  localparam int CAP_LAG = 2;
+  localparam logic [3:0] FULL_STROBE = 4'b1111;
 
   // irq bits that follow from port events alone
   localparam logic [NUM_IRQ-1:0] IRQ_PREDICTED = NUM_IRQ'(
@@ -655,7 +658,6 @@ package ro_ref_pkg;
     // registers
     bit ctrl_hold;
     logic [NUM_IRQ-1:0] irq_enable;
-    int flow_cap;
     int max_pkt_len;
     logic [15:0] stall_limit;
     logic [15:0] replay_timeout;
@@ -664,7 +666,11 @@ package ro_ref_pkg;
     int quantum_reg[NUM_FLOWS];
     int quantum_base[NUM_FLOWS];
     quantum_write_t quantum_writes[NUM_FLOWS][$];
-    int cap_write_cycle;
+    int cap_reg[NUM_FLOWS];
+    int cap_base[NUM_FLOWS];
+    quantum_write_t cap_writes[NUM_FLOWS][$];
+    bit cap_flows[int];
+    int buffer_faults;
     int irq_write_cycle;
     quantum_write_t hold_writes[$];
     release_t release_writes[$];
@@ -794,7 +800,11 @@ package ro_ref_pkg;
         quantum_reg[f]   = QUANTUM_RESET;
         quantum_base[f]  = QUANTUM_RESET;
         quantum_writes[f].delete();
+        cap_reg[f] = FLOW_CAP_RESET;
+        cap_base[f] = FLOW_CAP_RESET;
+        cap_writes[f].delete();
       end
+      cap_flows.delete();
       arrivals.delete();
       pending_nospace.delete();
       nospace_used.delete();
@@ -861,15 +871,14 @@ package ro_ref_pkg;
       timeout_write_cycle = NEVER;
       ctrl_hold = 0;
       irq_enable = '0;
-      flow_cap = FLOW_CAP_RESET;
       max_pkt_len = MAX_PKT_LEN;
       stall_limit = 16'(STALL_LIMIT_RESET);
       replay_timeout = 16'(REPLAY_TIMEOUT_RESET);
       timeout_previous = replay_timeout;
       scrub_interval = 16'(SCRUB_INTERVAL_RESET);
       nak_limit = 8'(NAK_LIMIT_RESET);
-      cap_write_cycle = NEVER;
       irq_write_cycle = NEVER;
+      buffer_faults = 0;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         counter_low[i]   = 0;
         counter_high[i]  = 0;
@@ -2326,8 +2335,6 @@ package ro_ref_pkg;
       int flows[$];
 
       if (cycle <= reset_cycle + RESET_HOLD + TAIL_READ_LEAD) return;
-      // checks run 3 cycles late, so a cap write also hides the cycles just before it
-      if (cycle >= cap_write_cycle - 4 && cycle <= cap_write_cycle + NUM_FLOWS + 4) return;
       foreach (xoff_history[k]) begin
         if (xoff_history[k].cycle == cycle) begin
           vector = xoff_history[k].xoff;
@@ -2337,12 +2344,14 @@ package ro_ref_pkg;
       if (!found) return;
 
       foreach (flow_busy[f]) flows.push_back(f);
-      if (vector != '0 || flow_cap == 0)
+      foreach (cap_flows[f]) if (!flow_busy.exists(f)) flows.push_back(f);
+      if (vector != '0)
         for (int f = 0; f < NUM_FLOWS; f++)
-        if ((vector[f] || flow_cap == 0) && !flow_busy.exists(f)) flows.push_back(f);
+        if (vector[f] && !flow_busy.exists(f) && !cap_flows.exists(f)) flows.push_back(f);
 
       foreach (flows[k]) begin
         int f = flows[k];
+        int cap = cap_at(f, cycle);
         int stored_early = flow_stored[f];
         int stored_late = flow_stored[f];
         int unstored_late = flow_unstored[f];
@@ -2355,23 +2364,55 @@ package ro_ref_pkg;
         end
         most  = int'(stored_early - unstored_late);
         least = int'(stored_late - flow_unstored[f]);
-        if (least >= flow_cap && !vector[f])
+        if (least >= cap && !vector[f])
           fail($sformatf(
                "xbar_xoff[%0d] low in cycle %0d with at least %0d flits held, cap %0d",
                f,
                cycle,
                least,
-               flow_cap
+               cap
                ));
-        if (most < flow_cap && vector[f])
+        if (most < cap && vector[f])
           fail($sformatf(
                "xbar_xoff[%0d] high in cycle %0d with at most %0d flits held, cap %0d",
                f,
                cycle,
                most,
-               flow_cap
+               cap
                ));
       end
+    endfunction
+
+    // cap of a flow as xbar_xoff uses it in a cycle, asked for in rising cycle order
+    function int cap_at(int flow, int cycle);
+      while (cap_writes[flow].size() != 0 && cap_writes[flow][0].cycle + CAP_LAG <= cycle)
+      cap_base[flow] = cap_writes[flow].pop_front().value;
+      return cap_base[flow];
+    endfunction
+
+    function void write_cap(int flow, logic [31:0] value, output bit range_error);
+      quantum_write_t record;
+      range_error = value > BUF_FLITS;
+      if (range_error) return;
+      cap_reg[flow] = int'(value);
+      record.cycle = now;
+      record.value = int'(value);
+      cap_writes[flow].push_back(record);
+      cap_flows[flow] = 1'b1;
+      note(1, $sformatf("cap of flow %0d set to %0d", flow, value));
+    endfunction
+
+    // a write with a byte strobe low is refused wherever it goes
+    function void check_strobe_refusal(tm_sample_t s);
+      if (!s.apb_slverr)
+        fail($sformatf(
+             "APB write %h to %h with pstrb %b: no pslverr", s.apb_wdata, s.apb_addr, s.apb_strb));
+    endfunction
+
+    // A double-bit word is reported by the scrub once until it is written again and once more
+    // by the read that ends its packet, so every placed fault adds at most two counts.
+    function void note_double_fault();
+      buffer_faults++;
     endfunction
 
     // Utilization counts the cycles in which a stored flit has waited at least the idle-port
@@ -2447,6 +2488,11 @@ package ro_ref_pkg;
         return;
       end
 
+      if (s.apb_write && s.apb_strb != FULL_STROBE) begin
+        check_strobe_refusal(s);
+        return;
+      end
+
       if (s.apb_write) begin
         if (offset == int'(REG_IRQ_STATUS) || offset == int'(REG_IRQ_ENABLE)) irq_write_cycle = now;
         if (offset >= QUANTUM_BASE && offset < QUANTUM_BASE + 4 * NUM_FLOWS) begin
@@ -2462,6 +2508,8 @@ package ro_ref_pkg;
           end
         end else if (offset >= COUNTER_BASE && offset < COUNTER_BASE + 4 * NUM_COUNTERS) begin
           clear_counter((offset - COUNTER_BASE) / 4);
+        end else if (offset >= CAP_BASE && offset < CAP_BASE + 4 * NUM_FLOWS) begin
+          write_cap((offset - CAP_BASE) / 4, value, range_error);
         end else begin
           case (offset[15:0])
             REG_ID, REG_STATUS, REG_ERRLOG_ENTRY, REG_ERRLOG_POP: ;
@@ -2493,13 +2541,6 @@ package ro_ref_pkg;
             REG_IRQ_ENABLE: begin
               irq_enable = value[NUM_IRQ-1:0];
               known = value[31:NUM_IRQ] == '0;
-            end
-            REG_FLOW_CAP: begin
-              range_error = value > BUF_FLITS;
-              if (!range_error) begin
-                flow_cap = int'(value);
-                cap_write_cycle = now;
-              end
             end
             REG_MAX_PKT_LEN: begin
               range_error = value < 1 || value > MAX_PKT_LEN;
@@ -2545,6 +2586,8 @@ package ro_ref_pkg;
       end else if (offset >= COUNTER_BASE && offset < COUNTER_BASE + 4 * NUM_COUNTERS) begin
         check_counter((offset - COUNTER_BASE) / 4, s.apb_rdata);
         compare = 0;
+      end else if (offset >= CAP_BASE && offset < CAP_BASE + 4 * NUM_FLOWS) begin
+        expected = 32'(cap_reg[(offset-CAP_BASE)/4]);
       end else begin
         case (offset[15:0])
           REG_ID: expected = ID_VALUE;
@@ -2564,7 +2607,6 @@ package ro_ref_pkg;
             compare = 0;
           end
           REG_IRQ_ENABLE: expected = 32'(irq_enable);
-          REG_FLOW_CAP: expected = 32'(flow_cap);
           REG_MAX_PKT_LEN: expected = 32'(max_pkt_len);
           REG_STALL_LIMIT: expected = 32'(stall_limit);
           REG_REPLAY_TIMEOUT: expected = 32'(replay_timeout);
@@ -2614,6 +2656,8 @@ package ro_ref_pkg;
       if (index == CNT_STALL_TIMEOUT && stall_may_fire()) span++;
       // faults that end no packet, a damaged poisoned flit for one, are still counted
       if (index == CNT_ECC_UNCORRECTABLE && fault_injection) span = 32'hFFFF_FFFF - low;
+      if (index == CNT_ECC_UNCORRECTABLE && fault_injection && buffer_faults != 0)
+        span = 32'(2 * buffer_faults);
       if (!counter_predicted(index)) begin
         note(1, $sformatf("counter %s reads %0d, not predicted", counter_name(index), value));
         return;

@@ -20,6 +20,7 @@ package ro_sample_pkg;
     logic [31:0] apb_rdata;
     logic apb_slverr;
     logic irq;
+    logic [3:0] apb_strb;
   } tm_sample_t;
 
 endpackage

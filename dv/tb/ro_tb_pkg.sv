@@ -19,7 +19,6 @@ package ro_tb_pkg;
   localparam logic [15:0] RegStatus = 16'h0008;
   localparam logic [15:0] RegIrqStatus = 16'h0010;
   localparam logic [15:0] RegIrqEnable = 16'h0014;
-  localparam logic [15:0] RegFlowCap = 16'h0020;
   localparam logic [15:0] RegMaxPktLen = 16'h0024;
   localparam logic [15:0] RegStallLimit = 16'h0028;
   localparam logic [15:0] RegReplayTimeout = 16'h002C;
@@ -30,6 +29,7 @@ package ro_tb_pkg;
   localparam logic [15:0] RegErrlogCtrl = 16'h0048;
   localparam logic [15:0] RegCounterBase = 16'h0100;
   localparam logic [15:0] RegQuantumBase = 16'h1000;
+  localparam logic [15:0] RegCapBase = 16'h2000;
   localparam logic [15:0] RegQuarantineFlow = 16'h0050;
   localparam logic [15:0] RegQuarantineRelease = 16'h0054;
   localparam logic [31:0] IdValue = 32'h524F_0100;
@@ -69,6 +69,10 @@ package ro_tb_pkg;
 
   function automatic logic [15:0] quantum_addr(int flow);
     return RegQuantumBase + 16'(unsigned'(4 * flow));
+  endfunction
+
+  function automatic logic [15:0] cap_addr(int flow);
+    return RegCapBase + 16'(unsigned'(4 * flow));
   endfunction
 
   function automatic logic [CRC_W-1:0] link_crc(link_flit_t flit);

@@ -52,8 +52,9 @@ module ro_tm_tb;
   // a stored tail is counted in xoff within 3 cycles, a sent one may be uncounted from its read
   localparam int CountLag = 3;
   localparam int HistoryDepth = (XOFF_LAG > CountLag) ? XOFF_LAG : CountLag;
-  localparam int CapSettle = NUM_FLOWS + 4 + 2 * CountLag;
-  localparam longint CapSettleCycles = longint'(CapSettle);
+  // a cap written with pready in cycle w is used from w + 2
+  localparam longint CapLag = 2;
+  localparam logic [3:0] FullStrobe = 4'b1111;
 
   // ports
   logic clk;
@@ -232,8 +233,11 @@ module ro_tm_tb;
 
   // per-flow flit counts behind xoff, cumulative, at the current cycle and delayed
   bit xoff_check;
-  int flow_cap_setting;
-  longint flow_cap_changed;
+  int cap_setting[NUM_FLOWS];
+  int cap_previous[NUM_FLOWS];
+  int cap_older[NUM_FLOWS];
+  longint cap_changed[NUM_FLOWS];
+  longint cap_changed_before[NUM_FLOWS];
   longint stored_now[NUM_FLOWS];
   longint stored_late[NUM_FLOWS];
   longint stored_later[NUM_FLOWS];
@@ -272,6 +276,7 @@ module ro_tm_tb;
 
   // register interface
   int apb_access_cycles;
+  logic [3:0] write_strobe;
   bit writer_stop;
   int link_packets[NUM_FLOWS];
 
@@ -367,7 +372,7 @@ module ro_tm_tb;
       count_known[i] = 1'b1;
     end
     max_pkt_len_setting = MAX_PKT_LEN;
-    flow_cap_setting = FLOW_CAP_RESET;
+    forget_caps();
     for (int f = 0; f < NUM_FLOWS; f++) begin
       flow_backlog[f] = 0;
       stored_now[f] = 0;
@@ -1170,28 +1175,53 @@ module ro_tm_tb;
       void'(sent_event_flow.pop_front());
       void'(sent_event_length.pop_front());
     end
-    if (!xoff_check || since_reset < 4 * CountLag || cycle - flow_cap_changed < CapSettleCycles)
-      return;
+    if (!xoff_check || since_reset < 4 * CountLag) return;
     for (int f = 0; f < NUM_FLOWS; f++) begin
+      longint cap = longint'(cap_in_effect(f, cycle - longint'(CountLag)));
       high = stored_late[f] - sent_late[f];
       low  = stored_later[f] - sent_now[f];
-      if (xoff_history[CountLag][f] && high < longint'(flow_cap_setting))
+      if (xoff_history[CountLag][f] && high < cap)
         tb_error($sformatf(
                  "xoff[%0d] high in cycle %0d with at most %0d flits held, cap %0d",
                  f,
                  cycle - longint'(CountLag),
                  high,
-                 flow_cap_setting
+                 cap
                  ));
-      if (!xoff_history[CountLag][f] && low >= longint'(flow_cap_setting))
+      if (!xoff_history[CountLag][f] && low >= cap)
         tb_error($sformatf(
                  "xoff[%0d] low in cycle %0d with at least %0d flits held, cap %0d",
                  f,
                  cycle - longint'(CountLag),
                  low,
-                 flow_cap_setting
+                 cap
                  ));
     end
+  endfunction
+
+  // per-flow caps, each with the two values before it since checks run 3 cycles late
+  function automatic void forget_caps();
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      cap_setting[f] = BUF_FLITS;
+      cap_previous[f] = BUF_FLITS;
+      cap_older[f] = BUF_FLITS;
+      cap_changed[f] = -100_000;
+      cap_changed_before[f] = -100_000;
+    end
+  endfunction
+
+  function automatic void note_cap_write(int flow, int value);
+    cap_older[flow] = cap_previous[flow];
+    cap_previous[flow] = cap_setting[flow];
+    cap_setting[flow] = value;
+    cap_changed_before[flow] = cap_changed[flow];
+    cap_changed[flow] = cycle;
+  endfunction
+
+  function automatic int cap_in_effect(int flow, longint at);
+    if (at >= cap_changed[flow] + CapLag) return cap_setting[flow];
+    if (at >= cap_changed_before[flow] + CapLag) return cap_previous[flow];
+    return cap_older[flow];
   endfunction
 
   function automatic void crossbar_step();
@@ -1275,6 +1305,7 @@ module ro_tm_tb;
     sample.apb_rdata = prdata;
     sample.apb_slverr = pslverr;
     sample.irq = irq;
+    sample.apb_strb = pstrb;
     return sample;
   endfunction
 
@@ -1356,6 +1387,7 @@ module ro_tm_tb;
     paddr = address;
     pwdata = write ? wdata : $urandom;
     pstrb = 4'($urandom);
+    if (write) pstrb = write_strobe;
     pprot = 3'($urandom);
     @(posedge clk);
     #(EdgeSkew);
@@ -1394,10 +1426,9 @@ module ro_tm_tb;
                "write %08h to %04h: pslverr %0b, expected %0b", value, address, slverr, expect_error
                ));
     if (address == RegMaxPktLen && !slverr) max_pkt_len_setting = int'(value);
-    if (address == RegFlowCap && !slverr) begin
-      flow_cap_setting = int'(value);
-      flow_cap_changed = cycle;
-    end
+    if (address >= RegCapBase && address < cap_addr(NUM_FLOWS) && !expect_error &&
+        write_strobe == FullStrobe)
+      note_cap_write(int'(address - RegCapBase) / 4, int'(value));
   endtask
 
   task automatic reg_read(logic [15:0] address, output logic [31:0] value,
@@ -1417,6 +1448,21 @@ module ro_tm_tb;
 
   task automatic set_quantum(int flow, int quantum);
     reg_write(quantum_addr(flow), word(quantum));
+  endtask
+
+  task automatic set_cap(int flow, int value);
+    reg_write(cap_addr(flow), word(value));
+  endtask
+
+  task automatic set_caps(int first, int count, int value);
+    for (int f = first; f < first + count; f++) set_cap(f, value);
+  endtask
+
+  // a write refused for its byte strobes
+  task automatic strobe_write(logic [15:0] address, logic [31:0] value, logic [3:0] strobe);
+    write_strobe = strobe;
+    reg_write(address, value, 1'b1);
+    write_strobe = FullStrobe;
   endtask
 
   function automatic tb_packet new_packet(int flow, int length);
@@ -1612,11 +1658,11 @@ module ro_tm_tb;
       count_known[CntReplay] = 1'b0;
       count_known[CntReplayTimeout] = 1'b0;
     end
-    if (chance(50)) reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN, BUF_FLITS)));
+    if (chance(50)) set_caps(first, flows, random_range(MAX_PKT_LEN, BUF_FLITS));
     if (with_errors) begin
       rx_stall_permille = random_range(5, 20);
       rx_stall_max = random_range(50, 400);
-      reg_write(RegFlowCap, word(random_range(MAX_PKT_LEN / 2, BUF_FLITS / 4)));
+      set_caps(first, flows, random_range(MAX_PKT_LEN / 2, BUF_FLITS / 4));
       if (chance(50)) reg_write(RegMaxPktLen, word(random_range(MAX_PKT_LEN / 2, MAX_PKT_LEN)));
     end
     for (int i = 0; i < flows; i++)
@@ -1969,7 +2015,7 @@ module ro_tm_tb;
 
   task automatic test_xoff();
     logic [31:0] value;
-    reg_write(RegFlowCap, word(max_length(8)));
+    set_caps(0, 4, max_length(8));
     xbar_obey_xoff = 1'b1;
     xoff_traffic(12);
     reg_read(counter_addr(CntDiscardXoff), value);
@@ -2001,14 +2047,14 @@ module ro_tm_tb;
     send(target, max_length(3));
     wait_cycles(20);
     if (!(xbar_valid && !xbar_ready)) tb_error("the head was not held by backpressure");
-    reg_write(RegFlowCap, 32'd1);
+    set_cap(target, 1);
     wait_cycles(NUM_FLOWS + 8);
     if (!xbar_xoff[target]) tb_error("xoff did not rise while the head was held");
     if (!(xbar_valid && !xbar_ready)) tb_error("the head was not held until xoff rose");
     rx_hold = 1'b0;
     wait_drain();
     if (expected_count[CntDiscardXoff] != 0) tb_error("the held head was predicted as discarded");
-    reg_write(RegFlowCap, BUF_FLITS);
+    set_cap(target, BUF_FLITS);
     check_counters();
   endtask
 
@@ -2150,8 +2196,14 @@ module ro_tm_tb;
         16'h0025,
         16'h1003,
         quantum_addr(NUM_FLOWS),
-        16'hFFFC
+        16'hFFFC,
+        16'h0020,
+        cap_addr(NUM_FLOWS),
+        16'h2002,
+        16'h2FFC,
+        16'h3000
     };
+    int cap_flows[$] = '{0, 1, NUM_FLOWS / 2, NUM_FLOWS - 1};
 
     // reset values
     reg_check(RegId, IdValue, "ID");
@@ -2159,7 +2211,7 @@ module ro_tm_tb;
     reg_check(RegStatus, 0, "STATUS");
     reg_check(RegIrqStatus, 0, "IRQ_STATUS");
     reg_check(RegIrqEnable, 0, "IRQ_ENABLE");
-    reg_check(RegFlowCap, FLOW_CAP_RESET, "FLOW_CAP");
+    foreach (cap_flows[i]) reg_check(cap_addr(cap_flows[i]), BUF_FLITS, "CAP");
     reg_check(RegMaxPktLen, MAX_PKT_LEN, "MAX_PKT_LEN");
     reg_check(RegStallLimit, STALL_LIMIT_RESET, "STALL_LIMIT");
     reg_check(RegReplayTimeout, REPLAY_TIMEOUT_RESET, "REPLAY_TIMEOUT");
@@ -2183,13 +2235,11 @@ module ro_tm_tb;
     reg_write(RegIrqEnable, 32'hA5);
     reg_check(RegIrqEnable, 32'hA5, "IRQ_ENABLE");
     reg_write(RegIrqEnable, 0);
-    reg_write(RegFlowCap, 0);
-    reg_check(RegFlowCap, 0, "FLOW_CAP");
-    wait_cycles(NUM_FLOWS + 4);
+    set_caps(0, NUM_FLOWS, 0);
+    reg_check(cap_addr(NUM_FLOWS - 1), 0, "CAP");
     if (xbar_xoff !== '1) tb_error("a cap of 0 did not raise every xoff");
-    reg_write(RegFlowCap, BUF_FLITS);
-    reg_check(RegFlowCap, BUF_FLITS, "FLOW_CAP");
-    wait_cycles(NUM_FLOWS + 4);
+    set_caps(0, NUM_FLOWS, BUF_FLITS);
+    reg_check(cap_addr(0), BUF_FLITS, "CAP");
     if (xbar_xoff !== '0) tb_error("xoff still high after the cap was raised");
     reg_write(RegMaxPktLen, 1);
     reg_check(RegMaxPktLen, 1, "MAX_PKT_LEN");
@@ -2235,10 +2285,10 @@ module ro_tm_tb;
     reg_write(RegQuarantineRelease, 32'h8000_0000, 1'b1);
 
     // out of range values keep the register
-    reg_write(RegFlowCap, BUF_FLITS / 2);
-    reg_write(RegFlowCap, BUF_FLITS + 1, 1'b1);
-    reg_write(RegFlowCap, 32'h8000_0000 | word(BUF_FLITS / 2), 1'b1);
-    reg_check(RegFlowCap, BUF_FLITS / 2, "FLOW_CAP");
+    set_cap(5 % NUM_FLOWS, BUF_FLITS / 2);
+    reg_write(cap_addr(5 % NUM_FLOWS), BUF_FLITS + 1, 1'b1);
+    reg_write(cap_addr(5 % NUM_FLOWS), 32'h8000_0000 | word(BUF_FLITS / 2), 1'b1);
+    reg_check(cap_addr(5 % NUM_FLOWS), BUF_FLITS / 2, "CAP");
     reg_write(RegMaxPktLen, 0, 1'b1);
     reg_write(RegMaxPktLen, MAX_PKT_LEN + 1, 1'b1);
     reg_write(RegMaxPktLen, 32'h0001_0001, 1'b1);
@@ -2249,7 +2299,7 @@ module ro_tm_tb;
     reg_write(quantum_addr(7 % NUM_FLOWS), 32'h1000_0000 | QUANTUM_MIN, 1'b1);
     reg_write(quantum_addr(7 % NUM_FLOWS), 0, 1'b1);
     reg_check(quantum_addr(7 % NUM_FLOWS), QUANTUM_MIN + 1, "QUANTUM");
-    reg_write(RegFlowCap, BUF_FLITS);
+    set_cap(5 % NUM_FLOWS, BUF_FLITS);
 
     // unmapped addresses
     foreach (unmapped[i]) begin
@@ -2771,7 +2821,7 @@ module ro_tm_tb;
     grfb_set_flows(flows, quanta);
     set_quantum(1, quantum_low());
     set_quantum(2, quantum_low());
-    reg_write(RegFlowCap, word(max_length(16)));
+    set_caps(1, 2, max_length(16));
     rx_hold = 1'b1;
     while (stored_now[2] - sent_now[2] < longint'(max_length(
         16
@@ -2795,7 +2845,7 @@ module ro_tm_tb;
     end
     wait_drain();
     report_grfb("err_counterexample", quanta, longest);
-    reg_write(RegFlowCap, BUF_FLITS);
+    set_caps(1, 2, BUF_FLITS);
     check_counters();
   endtask
 
@@ -2836,6 +2886,7 @@ module ro_tm_tb;
     flip_ram_bit(entry, code_bit(word_index, first));
     flip_ram_bit(entry, code_bit(word_index, second));
     flips_done++;
+    model.note_double_fault();
   endfunction
 
   function automatic longint buffered_flits();
@@ -2985,7 +3036,7 @@ module ro_tm_tb;
     if (hold && !ecc_end_on_tail) held_flow = flow;
 
     // a held flow keeps taking arrivals and may pass its cap by a few packets, so the cap is low
-    if (held_flow != NoPacket) reg_write(RegFlowCap, BUF_FLITS / 4);
+    if (held_flow != NoPacket) set_cap(held_flow, BUF_FLITS / 4);
 
     // full rate behind the stomp, then later packets of the damaged flow
     for (int i = 0; i < 40; i++) begin
@@ -3162,7 +3213,7 @@ module ro_tm_tb;
     longint sent;
     reg_write(RegStallLimit, StallLimitTest);
     reg_write(RegIrqEnable, word(1 << IRQ_STALL));
-    reg_write(RegFlowCap, cap);
+    set_cap(1, cap);
     // the cut packet's count is checked by the probe below
     xoff_check = 1'b0;
     for (int round = 0; round < 4; round++) begin
@@ -3177,7 +3228,7 @@ module ro_tm_tb;
     find_log_entry(ERR_STALL, 1);
 
     // a link without credits holds the packet and never fires the watchdog
-    reg_write(RegFlowCap, BUF_FLITS);
+    set_cap(1, BUF_FLITS);
     rx_hold = 1'b1;
     send(0, 2);
     send(0, MAX_PKT_LEN);
@@ -3312,6 +3363,410 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // per-flow caps, byte strobes and scrub reports
+
+  // xbar_xoff[flow] in cycles w+1 and w+2 of a cap write that completed in w
+  task automatic check_cap_edge(int flow, bit old_value, bit new_value);
+    @(negedge clk);
+    if (xbar_xoff[flow] !== old_value)
+      tb_error($sformatf("xoff[%0d] %0b in the cycle after the cap write, expected %0b", flow,
+                         xbar_xoff[flow], old_value));
+    @(negedge clk);
+    if (xbar_xoff[flow] !== new_value)
+      tb_error($sformatf("xoff[%0d] %0b two cycles after the cap write, expected %0b", flow,
+                         xbar_xoff[flow], new_value));
+  endtask
+
+  function automatic longint held_flits(int flow);
+    return stored_now[flow] - sent_now[flow];
+  endfunction
+
+  function automatic bit others_xoff_low(int first, int second);
+    for (int f = 0; f < NUM_FLOWS; f++)
+      if (f != first && f != second && xbar_xoff[f]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a small and a large cap under one load, the link held until the crossbar stops
+  task automatic test_cap_pair();
+    int flows[2] = '{1, 2};
+    int caps[2];
+    longint most[2] = '{0, 0};
+    bit seen_high[2] = '{1'b0, 1'b0};
+    longint bound = longint'((XOFF_LAG + 4) * MAX_PKT_LEN);
+    caps[0] = (BUF_FLITS / 64 > 2) ? BUF_FLITS / 64 : 2;
+    caps[1] = BUF_FLITS / 2;
+    foreach (flows[i]) set_cap(flows[i], caps[i]);
+    xbar_obey_xoff = 1'b1;
+    rx_credit_delay = 1;
+    for (int round = 0; round < 3; round++) begin
+      longint transfers = xbar_transfers;
+      int idle = 0;
+      rx_hold = 1'b1;
+      while (idle < 64) begin
+        foreach (flows[i])
+          if (xbar_flow_pending[flows[i]] < 4) send(flows[i], random_range(1, max_length(32)));
+        @(posedge clk);
+        foreach (flows[i]) begin
+          if (held_flits(flows[i]) > most[i]) most[i] = held_flits(flows[i]);
+          if (xbar_xoff[flows[i]]) seen_high[i] = 1'b1;
+        end
+        idle = (xbar_transfers == transfers) ? idle + 1 : 0;
+        transfers = xbar_transfers;
+      end
+      foreach (flows[i]) begin
+        $display("MEASURE cap_pair round %0d flow %0d cap %0d holds %0d", round, flows[i], caps[i],
+                 held_flits(flows[i]));
+        if (xbar_xoff[flows[i]] !== (held_flits(flows[i]) >= longint'(caps[i])))
+          tb_error($sformatf("xoff[%0d] %0b with %0d flits held, cap %0d", flows[i],
+                             xbar_xoff[flows[i]], held_flits(flows[i]), caps[i]));
+      end
+      if (!others_xoff_low(flows[0], flows[1])) tb_error("xoff high for a flow that holds nothing");
+
+      // the load goes on while the link drains
+      rx_hold = 1'b0;
+      for (int k = 0; k < 40 * MAX_PKT_LEN; k++) begin
+        foreach (flows[i])
+          if (xbar_flow_pending[flows[i]] < 4) send(flows[i], random_range(1, max_length(32)));
+        @(posedge clk);
+        foreach (flows[i]) if (held_flits(flows[i]) > most[i]) most[i] = held_flits(flows[i]);
+      end
+    end
+    wait_crossbar_idle();
+    wait_drain();
+    foreach (flows[i]) begin
+      $display("MEASURE cap_pair flow %0d cap %0d most held %0d", flows[i], caps[i], most[i]);
+      if (!seen_high[i]) tb_error($sformatf("xoff[%0d] never rose, cap %0d", flows[i], caps[i]));
+      if (most[i] > longint'(caps[i]) + bound)
+        tb_error($sformatf("flow %0d held %0d flits, cap %0d", flows[i], most[i], caps[i]));
+    end
+    foreach (flows[i]) set_cap(flows[i], BUF_FLITS);
+    check_counters();
+  endtask
+
+  // a cap lowered below the count with stored packets and an open one, none of them lost
+  task automatic test_cap_lower();
+    int flow = 1;
+    int length = max_length(16);
+    int low_cap = max_length(8) / 2;
+    tb_packet packet;
+    freeze_link(0);
+    for (int i = 0; i < 2; i++) send(flow, length);
+    packet = new_packet(flow, length);
+    xbar_pause_serial = packet.serial;
+    xbar_pause_index = length / 2;
+    queue_packet(packet);
+    while (!(xbar_paused() && !xbar_valid)) @(posedge clk);
+    wait_cycles(8);
+    if (xbar_xoff[flow]) tb_error($sformatf("xoff[%0d] high before the cap was lowered", flow));
+    set_cap(flow, low_cap);
+    check_cap_edge(flow, 1'b0, held_flits(flow) >= longint'(low_cap));
+
+    // the open packet ends, the next one waits for the count to fall
+    xbar_pause_serial = -1;
+    send(flow, length);
+    send(2 % NUM_FLOWS, length);
+    wait_cycles(40);
+    if (!xbar_xoff[flow]) tb_error($sformatf("xoff[%0d] fell while the link was held", flow));
+    if (xbar_flow_pending[flow] == 0)
+      tb_error($sformatf("a head of flow %0d went against its xoff", flow));
+    rx_hold = 1'b0;
+    wait_crossbar_idle();
+    wait_drain();
+    if (expected_count[CntDiscardXoff] != 0) tb_error("a packet was discarded for the lowered cap");
+    set_cap(flow, BUF_FLITS);
+    check_counters();
+  endtask
+
+  // a cap raised while xoff is high, after a head sent against it was discarded
+  task automatic test_cap_raise();
+    int flow = 1;
+    int cap = max_length(8) / 2;
+    set_cap(flow, cap);
+    freeze_link(0);
+    send(flow, max_length(8));
+    wait_crossbar_idle();
+    wait_cycles(8);
+    if (!xbar_xoff[flow])
+      tb_error($sformatf("xoff[%0d] low with %0d flits, cap %0d", flow, held_flits(flow), cap));
+    xbar_obey_xoff = 1'b0;
+    send(flow, 2);
+    wait_crossbar_idle();
+    xbar_obey_xoff = 1'b1;
+    if (expected_count[CntDiscardXoff] != 1) tb_error("the head sent against xoff was kept");
+    send(flow, max_length(4));
+    wait_cycles(20);
+    if (xbar_flow_pending[flow] == 0)
+      tb_error($sformatf("a head of flow %0d went against its xoff", flow));
+    set_cap(flow, BUF_FLITS);
+    check_cap_edge(flow, 1'b1, 1'b0);
+    wait_crossbar_idle();
+    rx_hold = 1'b0;
+    wait_drain();
+    check_counters();
+  endtask
+
+  // a cap of 0 written by the first access that can complete after reset
+  task automatic test_cap_after_reset();
+    int flow = 3 % NUM_FLOWS;
+    logic [31:0] value;
+    bit slverr;
+    send(1, 2);
+    wait_drain();
+    #(EdgeSkew) rst_n = 1'b0;
+    wait_cycles(3);
+    #(EdgeSkew) rst_n = 1'b1;
+    @(posedge clk);
+    apb_access(1'b1, cap_addr(flow), 0, value, slverr);
+    if (since_reset != ResetQuietCycles + 1)
+      tb_error($sformatf("the first access completed %0d cycles after reset", since_reset));
+    if (slverr) tb_error("the first cap write after reset got pslverr");
+    else note_cap_write(flow, 0);
+    check_cap_edge(flow, 1'b0, 1'b1);
+    if (!others_xoff_low(flow, flow)) tb_error("a cap of one flow raised another xoff");
+
+    // heads sent against it are discarded until the cap is raised
+    xbar_obey_xoff = 1'b0;
+    send(flow, 2);
+    wait_crossbar_idle();
+    xbar_obey_xoff = 1'b1;
+    if (expected_count[CntDiscardXoff] != 1) tb_error("the head sent against xoff was kept");
+    set_cap(flow, BUF_FLITS);
+    check_cap_edge(flow, 1'b1, 1'b0);
+    send(flow, 2);
+    wait_drain();
+    check_counters();
+  endtask
+
+  // out-of-range values leave the cap and xoff as they were
+  task automatic test_cap_range();
+    int flow = 2 % NUM_FLOWS;
+    int cap = max_length(8);
+    logic [31:0] values[$];
+    values = '{word(BUF_FLITS + 1), 32'h0000_0800, 32'hFFFF_FFFF, 32'h8000_0000,
+               32'h0001_0000 | 32'd1, 32'h0100_0000 | word(cap - 2)};
+    set_cap(flow, cap);
+    freeze_link(0);
+    send(flow, cap - 1);
+    wait_crossbar_idle();
+    wait_cycles(8);
+    foreach (values[i]) begin
+      reg_write(cap_addr(flow), values[i], 1'b1);
+      check_cap_edge(flow, 1'b0, 1'b0);
+      reg_check(cap_addr(flow), word(cap), "CAP");
+      reg_write(cap_addr(NUM_FLOWS - 1), values[i], 1'b1);
+    end
+    reg_check(cap_addr(NUM_FLOWS - 1), BUF_FLITS, "CAP");
+    wait_cycles(8);
+    if (xbar_xoff !== '0) tb_error("xoff high after refused cap writes");
+    rx_hold = 1'b0;
+    wait_drain();
+    set_cap(flow, BUF_FLITS);
+    check_counters();
+  endtask
+
+  // writes with a byte strobe low have no effect anywhere
+  task automatic test_strobes();
+    int flow = 5 % NUM_FLOWS;
+    logic [31:0] value;
+    logic [31:0] status;
+
+    // quantum and cap
+    set_quantum(flow, QUANTUM_MIN + 1);
+    strobe_write(quantum_addr(flow), word(QUANTUM_MIN + 2), 4'b0011);
+    strobe_write(quantum_addr(flow), word(QUANTUM_MIN + 2), 4'b0000);
+    reg_check(quantum_addr(flow), word(QUANTUM_MIN + 1), "QUANTUM");
+    freeze_link(0);
+    send(flow, 2);
+    wait_crossbar_idle();
+    wait_cycles(8);
+    strobe_write(cap_addr(flow), 0, 4'b0011);
+    check_cap_edge(flow, 1'b0, 1'b0);
+    strobe_write(cap_addr(flow), 0, 4'b1110);
+    check_cap_edge(flow, 1'b0, 1'b0);
+    reg_check(cap_addr(flow), BUF_FLITS, "CAP");
+    rx_hold = 1'b0;
+    wait_drain();
+
+    // registers of other kinds
+    strobe_write(RegCtrl, 1, 4'b0001);
+    reg_check(RegCtrl, 0, "CTRL");
+    strobe_write(RegMaxPktLen, 1, 4'b0111);
+    reg_check(RegMaxPktLen, MAX_PKT_LEN, "MAX_PKT_LEN");
+    strobe_write(RegId, 0, 4'b1000);
+    strobe_write(16'h0020, 0, 4'b0001);
+
+    // an error log entry and its interrupt bit stay
+    reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
+    begin
+      tb_packet packet = new_packet(1, 1);
+      packet.has_head = 1'b0;
+      queue_packet(packet);
+      send(2, 1);
+    end
+    wait_drain();
+    wait_cycles(2);
+    strobe_write(RegIrqStatus, 32'hFF, 4'b0001);
+    strobe_write(RegIrqStatus, 32'hFF, 4'b1110);
+    reg_read(RegIrqStatus, value);
+    if (!value[IRQ_INGRESS]) tb_error("IRQ_STATUS.INGRESS cleared by a refused write");
+    if (irq !== 1'b1) tb_error("irq low after a refused IRQ_STATUS write");
+    strobe_write(RegErrlogPop, 0, 4'b0111);
+    reg_read(RegStatus, status);
+    if (status[12:8] != 5'd1)
+      tb_error($sformatf("error log holds %0d entries after a refused pop", status[12:8]));
+    check_log_entry(ERR_HEADLESS, -1);
+    reg_write(RegIrqStatus, 32'hFF);
+    reg_check(RegIrqStatus, 0, "IRQ_STATUS");
+
+    // the overflow flag stays
+    for (int i = 0; i < ERRLOG_DEPTH + 1; i++) begin
+      tb_packet packet = new_packet(0, 1);
+      packet.has_head = 1'b0;
+      queue_packet(packet);
+      send(1 + i % 3, 1);
+    end
+    wait_drain();
+    strobe_write(RegErrlogCtrl, 1, 4'b1101);
+    reg_read(RegStatus, status);
+    if (!status[16]) tb_error("error log overflow cleared by a refused ERRLOG_CTRL write");
+    reg_write(RegErrlogCtrl, 1);
+    for (int i = 0; i < ERRLOG_DEPTH; i++) reg_write(RegErrlogPop, 0);
+    reg_write(RegIrqStatus, 32'hFF);
+
+    // counters keep counting
+    for (int i = 0; i < 4; i++) send(1 + i % 3, random_range(1, max_length(6)));
+    wait_drain();
+    strobe_write(counter_addr(CntFlitIn), 0, 4'b1110);
+    strobe_write(counter_addr(CntPktSent), 0, 4'b0000);
+    check_counters();
+  endtask
+
+  // a held flow stays held through a release written with a byte strobe low
+  task automatic test_strobe_release();
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+    int flow = NoPacket;
+    model.set_fault_injection(1'b1);
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegCtrl, 1);
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    for (int attempt = 0; attempt < 4 && flow == NoPacket; attempt++) begin
+      int seen = ecc_ends_seen;
+      ecc_double_hit(1, flows, 6, "");
+      if (ecc_ends_seen == seen) return;
+      if (!ecc_end_on_tail) flow = ecc_end_flow;
+      else wait_drain();
+    end
+    if (flow == NoPacket) begin
+      tb_error("no flow was held to try the release on");
+      return;
+    end
+    held_flow = flow;
+    set_cap(flow, BUF_FLITS / 4);
+    for (int i = 0; i < 2; i++) send(flow, random_range(1, max_length(8)));
+    while (!only_flow_pending(flow) || expect_outstanding != expect_queue[flow].size() || link_open)
+      @(posedge clk);
+    wait_cycles(200);
+    reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");
+    strobe_write(RegQuarantineRelease, word(flow), 4'b0001);
+    strobe_write(RegQuarantineRelease, word(flow), 4'b0111);
+    wait_cycles(100);
+    reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");
+    if (expect_queue[flow].size() == 0) tb_error("the held flow was sent after a refused release");
+    held_flow = NoPacket;
+    reg_write(RegQuarantineRelease, word(flow));
+    reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+    wait_drain();
+    wait_link_settled();
+    set_cap(flow, BUF_FLITS);
+    check_counters();
+  endtask
+
+  function automatic void damage_entry(int entry);
+    int word_index = random_range(0, NUM_WORDS - 1);
+    int first = random_range(0, CodeBits - 1);
+    int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+    $display("%0d double-bit fault in entry %0d", cycle, entry);
+    flip_ram_bit(entry, code_bit(word_index, first));
+    flip_ram_bit(entry, code_bit(word_index, second));
+    flips_done++;
+    model.note_double_fault();
+  endfunction
+
+  // one double-bit word left over three scrub passes gives one report, its read gives one more
+  task automatic test_scrub_double();
+    int interval = 2;
+    int pass = BUF_FLITS * interval;
+    int margin = pass / 4 + 20;
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+    int entry = NoPacket;
+    int seen;
+    int address;
+    longint base;
+    longint value;
+    logic [31:0] raw;
+    model.set_fault_injection(1'b1);
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
+    rx_credit_delay = 1;
+    fill_buffer(1, flows, MAX_PKT_LEN / 4 + 1);
+    read_counter(CntEccUncorrectable, base);
+    reg_write(RegScrubInterval, word(interval));
+
+    // a free entry is passed over, so another one is tried
+    for (int attempt = 0; attempt < 8 && entry == NoPacket; attempt++) begin
+      int candidate = pick_entry();
+      damage_entry(candidate);
+      wait_cycles(pass + margin);
+      read_counter(CntEccUncorrectable, value);
+      if (value == base + 1) entry = candidate;
+      else if (value != base)
+        tb_error($sformatf("%0d scrub reports for one damaged entry in one pass", value - base));
+      if (value != base) break;
+    end
+    if (entry == NoPacket) begin
+      tb_error("the scrub reported none of the damaged entries");
+      return;
+    end
+    expected_count[CntEccUncorrectable]++;
+
+    // the address is in the information field, with either bank order
+    reg_read(RegErrlogEntry, raw);
+    address = int'(raw[31:16]);
+    if (err_type_e'(raw[3:0]) != ERR_ECC_UNCORRECTABLE || raw[4+:FLOW_W] != '0)
+      tb_error($sformatf("scrub log entry %08h, expected type %0d with flow 0", raw,
+                         ERR_ECC_UNCORRECTABLE));
+    if (address != entry &&
+        address != (entry % BANK_DEPTH) * NUM_BANKS + entry / BANK_DEPTH)
+      tb_error($sformatf("scrub log entry for address %0d, entry %0d was damaged", address, entry));
+    reg_write(RegErrlogPop, 0);
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
+
+    // two more passes add nothing
+    wait_cycles(2 * pass + margin);
+    read_counter(CntEccUncorrectable, value);
+    $display("MEASURE scrub_double %0d reports over three passes", value - base);
+    if (value != base + 1)
+      tb_error($sformatf("%0d scrub reports over three passes of one damaged word", value - base));
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+
+    // the read reports it again with its flow and ends the packet
+    seen = ecc_ends_seen;
+    ecc_ends_allowed = 1;
+    rx_hold = 1'b0;
+    while (ecc_ends_seen == seen && !(crossbar_idle() && expect_outstanding == 0 && !link_open))
+      @(posedge clk);
+    while (ecc_end_next) @(posedge clk);
+    ecc_ends_allowed = 0;
+    if (ecc_ends_seen == seen) tb_error("the damaged flit ended no packet when it was read");
+    else find_log_entry(ERR_ECC_UNCORRECTABLE, ecc_end_flow);
+    wait_drain();
+    wait_link_settled();
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -3375,7 +3830,7 @@ module ro_tm_tb;
     held_flow = NoPacket;
     flips_done = 0;
     xoff_check = 1'b1;
-    flow_cap_changed = -100_000;
+    write_strobe = FullStrobe;
     receiver_defaults();
     forget_port_state();
     #(EdgeSkew / 3) rst_n = 1'b0;
@@ -3562,6 +4017,38 @@ module ro_tm_tb;
       "recovery": begin
         cycle_limit = 100_000;
         test_recovery();
+      end
+      "cap_pair": begin
+        cycle_limit = 200_000;
+        test_cap_pair();
+      end
+      "cap_lower": begin
+        cycle_limit = 20_000;
+        test_cap_lower();
+      end
+      "cap_raise": begin
+        cycle_limit = 20_000;
+        test_cap_raise();
+      end
+      "cap_after_reset": begin
+        cycle_limit = 20_000;
+        test_cap_after_reset();
+      end
+      "cap_range": begin
+        cycle_limit = 20_000;
+        test_cap_range();
+      end
+      "strobes": begin
+        cycle_limit = 20_000;
+        test_strobes();
+      end
+      "strobe_release": begin
+        cycle_limit = 60_000;
+        test_strobe_release();
+      end
+      "scrub_double": begin
+        cycle_limit = 40_000;
+        test_scrub_double();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
