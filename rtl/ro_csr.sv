@@ -9,9 +9,9 @@ module ro_csr
     input  logic        penable,
     input  logic        pwrite,
     input  logic [31:0] pwdata,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // every write is a whole word and no access is refused for its protection type
     input  logic [ 3:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // no access is refused for its protection type
     input  logic [ 2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [31:0] prdata,
@@ -27,6 +27,11 @@ module ro_csr
     output quantum_t csr_sched_quantum_write_value,
     output flow_t    csr_sched_quantum_read_flow,
     input  quantum_t sched_csr_quantum_read_value,
+    output logic     csr_ing_cap_write_valid,
+    output flow_t    csr_ing_cap_write_flow,
+    output count_t   csr_ing_cap_write_value,
+    output flow_t    csr_ing_cap_read_flow,
+    input  count_t   ing_csr_cap_read_value,
     output logic     csr_sched_release_valid,
     output flow_t    csr_sched_release_flow,
     input  logic     sched_csr_held_valid,
@@ -55,7 +60,6 @@ module ro_csr
   localparam logic [15:0] ADDR_STATUS = 16'h0008;
   localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0010;
   localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0014;
-  localparam logic [15:0] ADDR_FLOW_CAP = 16'h0020;
   localparam logic [15:0] ADDR_MAX_PKT_LEN = 16'h0024;
   localparam logic [15:0] ADDR_STALL_LIMIT = 16'h0028;
   localparam logic [15:0] ADDR_REPLAY_TIMEOUT = 16'h002C;
@@ -67,11 +71,12 @@ module ro_csr
   localparam logic [15:0] ADDR_QUARANTINE_FLOW = 16'h0050;
   localparam logic [15:0] ADDR_QUARANTINE_RELEASE = 16'h0054;
 
-  // counter window 0x0100-0x01FC, quantum window 0x1000-0x1FFC
+  // counter window 0x0100-0x01FC, quantum window 0x1000-0x1FFC, cap window 0x2000-0x2FFC
   localparam logic [7:0] COUNTER_PAGE = 8'h01;
   localparam int COUNTER_SLOT_W = 6;
   localparam logic [3:0] QUANTUM_PAGE = 4'h1;
-  localparam int QUANTUM_SLOT_W = 10;
+  localparam logic [3:0] CAP_PAGE = 4'h2;
+  localparam int FLOW_SLOT_W = 10;
 
   localparam logic [31:0] ID_VALUE = 32'h524F_0100;
 
@@ -92,7 +97,6 @@ module ro_csr
     SEL_STATUS,
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
-    SEL_FLOW_CAP,
     SEL_MAX_PKT_LEN,
     SEL_STALL_LIMIT,
     SEL_REPLAY_TIMEOUT,
@@ -104,12 +108,13 @@ module ro_csr
     SEL_QUARANTINE_FLOW,
     SEL_QUARANTINE_RELEASE,
     SEL_COUNTER,
-    SEL_QUANTUM
+    SEL_QUANTUM,
+    SEL_CAP
   } reg_sel_e;
 
   reg_sel_e reg_sel;
   logic [COUNTER_SLOT_W-1:0] counter_slot;
-  logic [QUANTUM_SLOT_W-1:0] quantum_slot;
+  logic [FLOW_SLOT_W-1:0] flow_slot;
   logic [NUM_COUNTERS-1:0] counter_hit;
   logic setup;
   logic access_wait;
@@ -130,7 +135,6 @@ module ro_csr
 
   csr_cfg_t cfg_q;
   logic ctrl_en;
-  logic flow_cap_en;
   logic max_pkt_len_en;
   logic stall_limit_en;
   logic replay_timeout_en;
@@ -162,10 +166,14 @@ module ro_csr
   logic quantum_write_valid_q;
   flow_t quantum_write_flow_q;
   quantum_t quantum_write_value_q;
+  logic cap_write_en;
+  logic cap_write_valid_q;
+  flow_t cap_write_flow_q;
+  count_t cap_write_value_q;
 
   // address decode
   assign counter_slot = paddr[2+:COUNTER_SLOT_W];
-  assign quantum_slot = paddr[2+:QUANTUM_SLOT_W];
+  assign flow_slot = paddr[2+:FLOW_SLOT_W];
 
   always_comb begin
     reg_sel = SEL_NONE;
@@ -175,7 +183,6 @@ module ro_csr
       ADDR_STATUS:             reg_sel = SEL_STATUS;
       ADDR_IRQ_STATUS:         reg_sel = SEL_IRQ_STATUS;
       ADDR_IRQ_ENABLE:         reg_sel = SEL_IRQ_ENABLE;
-      ADDR_FLOW_CAP:           reg_sel = SEL_FLOW_CAP;
       ADDR_MAX_PKT_LEN:        reg_sel = SEL_MAX_PKT_LEN;
       ADDR_STALL_LIMIT:        reg_sel = SEL_STALL_LIMIT;
       ADDR_REPLAY_TIMEOUT:     reg_sel = SEL_REPLAY_TIMEOUT;
@@ -191,8 +198,11 @@ module ro_csr
             32'(counter_slot) < NUM_COUNTERS) begin
           reg_sel = SEL_COUNTER;
         end else if (paddr[15:12] == QUANTUM_PAGE && paddr[1:0] == 2'b00 &&
-                     32'(quantum_slot) < NUM_FLOWS) begin
+                     32'(flow_slot) < NUM_FLOWS) begin
           reg_sel = SEL_QUANTUM;
+        end else if (paddr[15:12] == CAP_PAGE && paddr[1:0] == 2'b00 &&
+                     32'(flow_slot) < NUM_FLOWS) begin
+          reg_sel = SEL_CAP;
         end
       end
     endcase
@@ -212,7 +222,6 @@ module ro_csr
     write_error = 1'b0;
     unique case (reg_sel)
       SEL_NONE:               write_error = 1'b1;
-      SEL_FLOW_CAP:           write_error = pwdata > 32'(BUF_FLITS);
       SEL_MAX_PKT_LEN:        write_error = pwdata == '0 || pwdata > 32'(MAX_PKT_LEN);
       SEL_STALL_LIMIT, SEL_SCRUB_INTERVAL: begin
         write_error = |pwdata[31:LIMIT_W];
@@ -226,8 +235,13 @@ module ro_csr
       SEL_QUANTUM: begin
         write_error = pwdata < 32'(QUANTUM_MIN) || pwdata > 32'(QUANTUM_MAX);
       end
+      SEL_CAP:                write_error = pwdata > 32'(BUF_FLITS);
       default:                write_error = 1'b0;
     endcase
+    // byte writes are refused at every address
+    if (pstrb != 4'b1111) begin
+      write_error = 1'b1;
+    end
   end
 
   // APB holds paddr and pwdata from the setup phase, so the access phase decides from flops
@@ -248,7 +262,6 @@ module ro_csr
 
   // configuration
   assign ctrl_en = write_en && sel_q == SEL_CTRL;
-  assign flow_cap_en = write_en && sel_q == SEL_FLOW_CAP;
   assign max_pkt_len_en = write_en && sel_q == SEL_MAX_PKT_LEN;
   assign stall_limit_en = write_en && sel_q == SEL_STALL_LIMIT;
   assign replay_timeout_en = write_en && sel_q == SEL_REPLAY_TIMEOUT;
@@ -258,7 +271,6 @@ module ro_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q.quarantine_hold <= 1'b0;
-      cfg_q.flow_cap <= count_t'(FLOW_CAP_RESET);
       cfg_q.max_pkt_len <= len_t'(MAX_PKT_LEN);
       cfg_q.stall_limit <= LIMIT_W'(STALL_LIMIT_RESET);
       cfg_q.replay_timeout <= LIMIT_W'(REPLAY_TIMEOUT_RESET);
@@ -266,7 +278,6 @@ module ro_csr
       cfg_q.nak_limit <= NAK_LIMIT_W'(NAK_LIMIT_RESET);
     end else begin
       if (ctrl_en) cfg_q.quarantine_hold <= pwdata[0];
-      if (flow_cap_en) cfg_q.flow_cap <= pwdata[COUNT_W-1:0];
       if (max_pkt_len_en) cfg_q.max_pkt_len <= pwdata[LEN_W-1:0];
       if (stall_limit_en) cfg_q.stall_limit <= pwdata[LIMIT_W-1:0];
       if (replay_timeout_en) cfg_q.replay_timeout <= pwdata[LIMIT_W-1:0];
@@ -358,7 +369,6 @@ module ro_csr
       end
       SEL_IRQ_STATUS:     read_value[NUM_IRQ-1:0] = irq_status_q;
       SEL_IRQ_ENABLE:     read_value[NUM_IRQ-1:0] = irq_enable_q;
-      SEL_FLOW_CAP:       read_value[COUNT_W-1:0] = cfg_q.flow_cap;
       SEL_MAX_PKT_LEN:    read_value[LEN_W-1:0] = cfg_q.max_pkt_len;
       SEL_STALL_LIMIT:    read_value[LIMIT_W-1:0] = cfg_q.stall_limit;
       SEL_REPLAY_TIMEOUT: read_value[LIMIT_W-1:0] = cfg_q.replay_timeout;
@@ -383,12 +393,14 @@ module ro_csr
         end
       end
       SEL_QUANTUM:        read_value[QUANTUM_W-1:0] = sched_csr_quantum_read_value;
+      SEL_CAP:            read_value[COUNT_W-1:0] = ing_csr_cap_read_value;
       default:            read_value = '0;
     endcase
   end
 
-  // quantum table lives in the scheduler, read straight from the address bus
+  // quanta and caps live in the scheduler and the ingress, read straight from the address bus
   assign csr_sched_quantum_read_flow = paddr[2+:FLOW_W];
+  assign csr_ing_cap_read_flow = paddr[2+:FLOW_W];
 
   // response, one wait state
   assign prdata_d = (access_wait && !pwrite) ? read_value : '0;
@@ -409,8 +421,10 @@ module ro_csr
   assign pslverr = pslverr_q;
   assign prdata = prdata_q;
 
-  // requests to the guard and the scheduler, applied at the edge that completes the transfer
+  // requests to the guard, the scheduler and the ingress, applied at the edge that completes the
+  // transfer
   assign quantum_write_en = write_en && sel_q == SEL_QUANTUM;
+  assign cap_write_en = write_en && sel_q == SEL_CAP;
   assign release_en = write_en && sel_q == SEL_QUARANTINE_RELEASE;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -422,6 +436,9 @@ module ro_csr
       quantum_write_value_q <= '0;
       release_valid_q <= 1'b0;
       release_flow_q <= '0;
+      cap_write_valid_q <= 1'b0;
+      cap_write_flow_q <= '0;
+      cap_write_value_q <= '0;
     end else begin
       log_pop_q <= write_en && sel_q == SEL_ERRLOG_POP && guard_csr_log_valid;
       log_clear_overflow_q <= write_en && sel_q == SEL_ERRLOG_CTRL && pwdata[0];
@@ -434,6 +451,11 @@ module ro_csr
       if (release_en) begin
         release_flow_q <= pwdata[FLOW_W-1:0];
       end
+      cap_write_valid_q <= cap_write_en;
+      if (cap_write_en) begin
+        cap_write_flow_q  <= paddr[2+:FLOW_W];
+        cap_write_value_q <= pwdata[COUNT_W-1:0];
+      end
     end
   end
 
@@ -442,6 +464,9 @@ module ro_csr
   assign csr_sched_quantum_write_valid = quantum_write_valid_q;
   assign csr_sched_quantum_write_flow = quantum_write_flow_q;
   assign csr_sched_quantum_write_value = quantum_write_value_q;
+  assign csr_ing_cap_write_valid = cap_write_valid_q;
+  assign csr_ing_cap_write_flow = cap_write_flow_q;
+  assign csr_ing_cap_write_value = cap_write_value_q;
   assign csr_sched_release_valid = release_valid_q;
   assign csr_sched_release_flow = release_flow_q;
 

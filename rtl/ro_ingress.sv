@@ -3,7 +3,7 @@ module ro_ingress
 (
     input logic     clk,
     input logic     rst_n,
-    // only the cap and the packet length limit apply at intake
+    // only the packet length limit applies at intake
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,12 +40,18 @@ module ro_ingress
 
     output logic        ing_guard_err_valid,
     output err_report_t ing_guard_err,
-    output tm_events_t  ing_events
+    output tm_events_t  ing_events,
+
+    input  logic   csr_ing_cap_write_valid,
+    input  flow_t  csr_ing_cap_write_flow,
+    input  count_t csr_ing_cap_write_value,
+    input  flow_t  csr_ing_cap_read_flow,
+    output count_t ing_csr_cap_read_value
 );
 
   localparam int ROOM_W = COUNT_W + 1;
   localparam int ARRAY_BITS_MAX = 4096;
-  localparam int COUNT_BANK_FLOWS_FIT = 1 << ($clog2(ARRAY_BITS_MAX / COUNT_W + 1) - 1);
+  localparam int COUNT_BANK_FLOWS_FIT = 1 << ($clog2(ARRAY_BITS_MAX / (2 * COUNT_W) + 1) - 1);
   localparam int COUNT_BANK_FLOWS =
       (COUNT_BANK_FLOWS_FIT < NUM_FLOWS) ? COUNT_BANK_FLOWS_FIT : NUM_FLOWS;
   localparam int COUNT_BANKS = NUM_FLOWS / COUNT_BANK_FLOWS;
@@ -144,8 +150,15 @@ module ro_ingress
   len_t open_len_q;
   len_t open_len_d;
 
-  // per-flow flit counts
-  count_t flow_count[NUM_FLOWS];
+  // per-flow flit counts and caps
+  flow_hold_t flow_hold[NUM_FLOWS];
+  flow_hold_t hold_in;
+  flow_hold_t hold_end;
+  flow_hold_t hold_drain;
+  flow_hold_t hold_check;
+  logic cap_check_valid_q;
+  flow_t cap_check_flow_q;
+  flow_t check_flow;
   logic count_in_valid;
   flow_t count_in_flow;
   logic count_end_valid;
@@ -160,7 +173,6 @@ module ro_ingress
   count_t count_in_value;
   count_t count_end_value;
   count_t count_drain_value;
-  flow_t sweep_flow_q;
   logic [XOFF_LAG-1:0][NUM_FLOWS-1:0] xoff_history_q;
 
   // events and reports
@@ -475,26 +487,32 @@ module ro_ingress
   assign drain_same_end = count_end_valid && count_drain_valid &&
       count_end_flow == count_drain_flow;
 
-  assign count_in_value = flow_count[count_in_flow] + count_t'(ing_guard_pkt_in_s1.len) -
+  assign hold_in = flow_hold[count_in_flow];
+  assign hold_end = flow_hold[count_end_flow];
+  assign hold_drain = flow_hold[count_drain_flow];
+
+  assign count_in_value = hold_in.count + count_t'(ing_guard_pkt_in_s1.len) -
       (count_same_flow ? count_end_len : '0) - (drain_same_in ? count_drain_len : '0);
-  assign count_end_value = flow_count[count_end_flow] - count_end_len -
-      (drain_same_end ? count_drain_len : '0);
-  assign count_drain_value = flow_count[count_drain_flow] - count_drain_len;
+  assign count_end_value = hold_end.count - count_end_len - (drain_same_end ? count_drain_len : '0);
+  assign count_drain_value = hold_drain.count - count_drain_len;
 
   for (genvar bank = 0; bank < COUNT_BANKS; bank++) begin : g_count_bank
     localparam flow_t BankBase = flow_t'(bank * COUNT_BANK_FLOWS);
     localparam flow_t BankMask = flow_t'(COUNT_BANK_FLOWS - 1);
 
     count_t count_q[COUNT_BANK_FLOWS];
+    count_t cap_q[COUNT_BANK_FLOWS];
     logic in_write;
     logic end_write;
     logic drain_write;
+    logic cap_write;
 
     assign in_write = count_in_valid && (count_in_flow & ~BankMask) == BankBase;
     assign end_write = count_end_valid && !count_same_flow &&
         (count_end_flow & ~BankMask) == BankBase;
     assign drain_write = count_drain_valid && !drain_same_in && !drain_same_end &&
         (count_drain_flow & ~BankMask) == BankBase;
+    assign cap_write = csr_ing_cap_write_valid && (csr_ing_cap_write_flow & ~BankMask) == BankBase;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -514,35 +532,58 @@ module ro_ingress
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int index = 0; index < COUNT_BANK_FLOWS; index++) begin
+          cap_q[index] <= count_t'(FLOW_CAP_RESET);
+        end
+      end else if (cap_write) begin
+        cap_q[csr_ing_cap_write_flow[COUNT_INDEX_W-1:0]] <= csr_ing_cap_write_value;
+      end
+    end
+
     for (genvar index = 0; index < COUNT_BANK_FLOWS; index++) begin : g_read
-      assign flow_count[bank*COUNT_BANK_FLOWS+index] = count_q[index];
+      assign flow_hold[bank*COUNT_BANK_FLOWS+index] = '{cap: cap_q[index], count: count_q[index]};
     end
   end
 
-  // xoff, the two updated flows plus one swept flow a cycle
-  // The sweep never stops, so a new cap reaches every flow within NUM_FLOWS cycles without a
-  // change detector. An update of the swept flow in the same cycle wins because it is written last.
+  // register port, the recheck of a written cap or an APB read
+  // A cap is written in the cycle after the APB write decision and checked against the count in
+  // the next one. An APB read cannot fall in that cycle because the next access needs its setup.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_flow_q <= '0;
+      cap_check_valid_q <= 1'b0;
+      cap_check_flow_q  <= '0;
     end else begin
-      sweep_flow_q <= sweep_flow_q + flow_t'(1);
+      cap_check_valid_q <= csr_ing_cap_write_valid;
+      if (csr_ing_cap_write_valid) begin
+        cap_check_flow_q <= csr_ing_cap_write_flow;
+      end
     end
   end
 
+  assign check_flow = cap_check_valid_q ? cap_check_flow_q : csr_ing_cap_read_flow;
+  assign hold_check = flow_hold[check_flow];
+  assign ing_csr_cap_read_value = hold_check.cap;
+
+  // xoff of the updated flows and of a flow whose cap was written
+  // A count update of the checked flow in the same cycle wins because it is written last, and it
+  // reads the same new cap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xbar_xoff <= '0;
     end else begin
-      xbar_xoff[sweep_flow_q] <= flow_count[sweep_flow_q] >= cfg.flow_cap;
+      if (cap_check_valid_q) begin
+        xbar_xoff[cap_check_flow_q] <= hold_check.count >= hold_check.cap;
+      end
       if (count_drain_valid) begin
-        xbar_xoff[count_drain_flow] <= count_drain_value >= cfg.flow_cap;
+        xbar_xoff[count_drain_flow] <= count_drain_value >= hold_drain.cap;
       end
       if (count_end_valid) begin
-        xbar_xoff[count_end_flow] <= count_end_value >= cfg.flow_cap;
+        xbar_xoff[count_end_flow] <= count_end_value >= hold_end.cap;
       end
       if (count_in_valid) begin
-        xbar_xoff[count_in_flow] <= count_in_value >= cfg.flow_cap;
+        xbar_xoff[count_in_flow] <= count_in_value >= hold_in.cap;
       end
     end
   end

@@ -160,6 +160,12 @@ package ro_pkg;
     len_t len;
   } pkt_in_t;
 
+  // flits a flow holds in the buffer and its cap, kept side by side at intake
+  typedef struct packed {
+    count_t cap;
+    count_t count;
+  } flow_hold_t;
+
   // scheduler table entry
   typedef struct packed {
     credit_t credit;
@@ -169,7 +175,6 @@ package ro_pkg;
 
   // configuration from the registers
   typedef struct packed {
-    count_t flow_cap;
     len_t max_pkt_len;
     logic [LIMIT_W-1:0] stall_limit;
     logic [LIMIT_W-1:0] replay_timeout;

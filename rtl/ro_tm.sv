@@ -90,6 +90,11 @@ module ro_tm
   flow_t csr_sched_release_flow;
   logic sched_csr_held_valid;
   flow_t sched_csr_held_flow;
+  logic csr_ing_cap_write_valid;
+  flow_t csr_ing_cap_write_flow;
+  count_t csr_ing_cap_write_value;
+  flow_t csr_ing_cap_read_flow;
+  count_t ing_csr_cap_read_value;
 
   // error reports
   logic ing_guard_err_valid;
@@ -145,7 +150,12 @@ module ro_tm
     .ing_guard_open_count      (ing_guard_open_count),
     .ing_guard_err_valid       (ing_guard_err_valid),
     .ing_guard_err             (ing_guard_err),
-    .ing_events                (ing_events)
+    .ing_events                (ing_events),
+    .csr_ing_cap_write_valid   (csr_ing_cap_write_valid),
+    .csr_ing_cap_write_flow    (csr_ing_cap_write_flow),
+    .csr_ing_cap_write_value   (csr_ing_cap_write_value),
+    .csr_ing_cap_read_flow     (csr_ing_cap_read_flow),
+    .ing_csr_cap_read_value    (ing_csr_cap_read_value)
   );
 
   ro_fbuf u_fbuf (
@@ -400,6 +410,11 @@ module ro_tm
     .csr_sched_quantum_write_value (csr_sched_quantum_write_value),
     .csr_sched_quantum_read_flow   (csr_sched_quantum_read_flow),
     .sched_csr_quantum_read_value  (sched_csr_quantum_read_value),
+    .csr_ing_cap_write_valid       (csr_ing_cap_write_valid),
+    .csr_ing_cap_write_flow        (csr_ing_cap_write_flow),
+    .csr_ing_cap_write_value       (csr_ing_cap_write_value),
+    .csr_ing_cap_read_flow         (csr_ing_cap_read_flow),
+    .ing_csr_cap_read_value        (ing_csr_cap_read_value),
     .csr_sched_release_valid       (csr_sched_release_valid),
     .csr_sched_release_flow        (csr_sched_release_flow),
     .sched_csr_held_valid          (sched_csr_held_valid),

@@ -8,6 +8,7 @@ module ro_csr_checker
     input logic                   penable,
     input logic                   pwrite,
     input logic     [       31:0] pwdata,
+    input logic     [        3:0] pstrb,
     input logic     [       31:0] prdata,
     input logic                   pready,
     input logic                   pslverr,
@@ -19,6 +20,8 @@ module ro_csr_checker
     input logic                   csr_guard_log_pop,
     input logic                   csr_guard_log_clear_overflow,
     input logic                   csr_sched_release_valid,
+    input logic                   csr_ing_cap_write_valid,
+    input count_t                 csr_ing_cap_write_value,
     input csr_cfg_t               cfg
 );
 
@@ -156,6 +159,29 @@ module ro_csr_checker
   assert property (p_release_with_write)
   else $error("release without a completed write to QUARANTINE_RELEASE");
 
+  // byte writes are refused
+  a_strobe_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pready && pwrite && pstrb != 4'b1111 |-> pslverr)
+  else $error("write with byte strobes %b accepted", pstrb);
+
+  // a cap write leaves with the response of its own write, and the ingress's register port is free
+  // in the next cycle for the check of the written cap
+  a_cap_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ing_cap_write_valid |-> pready && pwrite && !pslverr && paddr[15:12] == 4'h2)
+  else $error("cap write without a completed write to the cap window");
+
+  a_cap_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ing_cap_write_valid |-> 32'(csr_ing_cap_write_value) <= BUF_FLITS)
+  else $error("cap write of %0d", csr_ing_cap_write_value);
+
+  a_cap_check_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_ing_cap_write_valid |=> !(psel && penable && !pready))
+  else $error("access wait state in the cycle of a cap check");
+
   // replay timer off or at least the acknowledge bound
   a_timeout_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,6 +198,7 @@ bind ro_csr ro_csr_checker u_ro_csr_checker (
     .penable                      (penable),
     .pwrite                       (pwrite),
     .pwdata                       (pwdata),
+    .pstrb                        (pstrb),
     .prdata                       (prdata),
     .pready                       (pready),
     .pslverr                      (pslverr),
@@ -183,5 +210,7 @@ bind ro_csr ro_csr_checker u_ro_csr_checker (
     .csr_guard_log_pop            (csr_guard_log_pop),
     .csr_guard_log_clear_overflow (csr_guard_log_clear_overflow),
     .csr_sched_release_valid      (csr_sched_release_valid),
+    .csr_ing_cap_write_valid      (csr_ing_cap_write_valid),
+    .csr_ing_cap_write_value      (csr_ing_cap_write_value),
     .cfg                          (cfg)
 );

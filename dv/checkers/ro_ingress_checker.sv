@@ -3,7 +3,7 @@ module ro_ingress_checker
 (
     input logic clk,
     input logic rst_n,
-    // only the cap and the length limit are checked
+    // only the length limit is checked
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,17 +37,16 @@ module ro_ingress_checker
     input pkt_in_t fbuf_drain_end,
     input logic head_in_slot,
     input logic body_in_skid,
-    input count_t flow_count[NUM_FLOWS]
+    input flow_hold_t flow_hold[NUM_FLOWS],
+    input logic csr_ing_cap_write_valid,
+    input logic cap_check_valid,
+    input flow_t cap_check_flow
 );
-
-  localparam int CAP_SETTLE = NUM_FLOWS + 1;
-  localparam int CAP_AGE_W = $clog2(CAP_SETTLE + 1);
 
   len_t packet_limit_q;
   len_t packet_limit;
-  count_t cap_q;
-  logic [CAP_AGE_W-1:0] cap_age_q;
   logic xoff_mismatch;
+  logic cap_overflow;
   logic count_overflow;
   count_t end_taken;
   count_t drain_taken;
@@ -68,31 +67,22 @@ module ro_ingress_checker
     end
   end
 
-  // cycles since the cap last changed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_q <= '0;
-      cap_age_q <= '0;
-    end else begin
-      cap_q <= cfg.flow_cap;
-      if (cfg.flow_cap != cap_q) begin
-        cap_age_q <= '0;
-      end else if (cap_age_q != CAP_AGE_W'(CAP_SETTLE)) begin
-        cap_age_q <= cap_age_q + 1'b1;
-      end
-    end
-  end
-
+  // every flow but one whose written cap is being checked in this cycle
   always_comb begin
     xoff_mismatch  = 1'b0;
     count_overflow = 1'b0;
+    cap_overflow   = 1'b0;
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-      if (xbar_xoff[flow] != (flow_count[flow] >= cfg.flow_cap)) begin
+      if (xbar_xoff[flow] != (flow_hold[flow].count >= flow_hold[flow].cap) &&
+          !(cap_check_valid && cap_check_flow == flow_t'(flow))) begin
         xoff_mismatch = 1'b1;
       end
       // flits read ahead of their tail in cut-through are still counted
-      if (flow_count[flow] > count_t'(BUF_FLITS + MAX_PKT_LEN - 1)) begin
+      if (flow_hold[flow].count > count_t'(BUF_FLITS + MAX_PKT_LEN - 1)) begin
         count_overflow = 1'b1;
+      end
+      if (flow_hold[flow].cap > count_t'(BUF_FLITS)) begin
+        cap_overflow = 1'b1;
       end
     end
   end
@@ -111,7 +101,8 @@ module ro_ingress_checker
   endfunction
 
   function automatic count_t available(input flow_t flow);
-    return flow_count[flow] + ((ing_guard_pkt_in_valid_s1 && ing_guard_pkt_in_s1.flow == flow) ?
+    return flow_hold[flow].count +
+        ((ing_guard_pkt_in_valid_s1 && ing_guard_pkt_in_s1.flow == flow) ?
         count_t'(ing_guard_pkt_in_s1.len) : '0);
   endfunction
 
@@ -231,7 +222,15 @@ module ro_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) !count_overflow);
 
   a_xoff_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_age_q == CAP_AGE_W'(CAP_SETTLE) && cfg.flow_cap == cap_q |-> !xoff_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) !xoff_mismatch);
+
+  a_cap_check_follows_write :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_check_valid == $past(
+      csr_ing_cap_write_valid
+  ));
+
+  a_cap_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !cap_overflow);
 
 endmodule
 
@@ -266,5 +265,8 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .fbuf_drain_end            (fbuf_drain_end),
     .head_in_slot              (flit_valid_s1 && flit_s1.head),
     .body_in_skid              (skid_valid_s1 && !skid_flit_s1.head),
-    .flow_count                (flow_count)
+    .flow_hold                 (flow_hold),
+    .csr_ing_cap_write_valid   (csr_ing_cap_write_valid),
+    .cap_check_valid           (cap_check_valid_q),
+    .cap_check_flow            (cap_check_flow_q)
 );

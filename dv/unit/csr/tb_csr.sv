@@ -9,7 +9,7 @@ module tb_csr;
   localparam logic [15:0] STATUS = 16'h0008;
   localparam logic [15:0] IRQ_STATUS = 16'h0010;
   localparam logic [15:0] IRQ_ENABLE = 16'h0014;
-  localparam logic [15:0] FLOW_CAP = 16'h0020;
+  localparam logic [15:0] OLD_FLOW_CAP = 16'h0020;
   localparam logic [15:0] MAX_LEN = 16'h0024;
   localparam logic [15:0] STALL_LIMIT = 16'h0028;
   localparam logic [15:0] REPLAY_TIMEOUT = 16'h002C;
@@ -34,6 +34,7 @@ module tb_csr;
   logic penable;
   logic pwrite;
   logic [31:0] pwdata;
+  logic [3:0] pstrb;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -47,6 +48,11 @@ module tb_csr;
   quantum_t csr_sched_quantum_write_value;
   flow_t csr_sched_quantum_read_flow;
   quantum_t sched_csr_quantum_read_value;
+  logic csr_ing_cap_write_valid;
+  flow_t csr_ing_cap_write_flow;
+  count_t csr_ing_cap_write_value;
+  flow_t csr_ing_cap_read_flow;
+  count_t ing_csr_cap_read_value;
   logic csr_sched_release_valid;
   flow_t csr_sched_release_flow;
   logic sched_csr_held_valid;
@@ -64,6 +70,7 @@ module tb_csr;
   int errors;
   int expected_count[NUM_COUNTERS];
   quantum_t expected_quantum[NUM_FLOWS];
+  count_t expected_cap[NUM_FLOWS];
 
   ro_csr u_dut (
       .clk                          (clk),
@@ -73,7 +80,7 @@ module tb_csr;
       .penable                      (penable),
       .pwrite                       (pwrite),
       .pwdata                       (pwdata),
-      .pstrb                        (4'hF),
+      .pstrb                        (pstrb),
       .pprot                        (3'b000),
       .prdata                       (prdata),
       .pready                       (pready),
@@ -86,6 +93,11 @@ module tb_csr;
       .csr_sched_quantum_write_value(csr_sched_quantum_write_value),
       .csr_sched_quantum_read_flow  (csr_sched_quantum_read_flow),
       .sched_csr_quantum_read_value (sched_csr_quantum_read_value),
+      .csr_ing_cap_write_valid      (csr_ing_cap_write_valid),
+      .csr_ing_cap_write_flow       (csr_ing_cap_write_flow),
+      .csr_ing_cap_write_value      (csr_ing_cap_write_value),
+      .csr_ing_cap_read_flow        (csr_ing_cap_read_flow),
+      .ing_csr_cap_read_value       (ing_csr_cap_read_value),
       .csr_sched_release_valid      (csr_sched_release_valid),
       .csr_sched_release_flow       (csr_sched_release_flow),
       .sched_csr_held_valid         (sched_csr_held_valid),
@@ -117,6 +129,22 @@ module tb_csr;
   end
 
   assign sched_csr_quantum_read_value = quantum_table[csr_sched_quantum_read_flow];
+
+  // cap table stub
+  count_t cap_table[NUM_FLOWS];
+  int cap_writes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FLOWS; f++) cap_table[f] <= count_t'(FLOW_CAP_RESET);
+      cap_writes <= 0;
+    end else if (csr_ing_cap_write_valid) begin
+      cap_table[csr_ing_cap_write_flow] <= csr_ing_cap_write_value;
+      cap_writes <= cap_writes + 1;
+    end
+  end
+
+  assign ing_csr_cap_read_value = cap_table[csr_ing_cap_read_flow];
 
   // releases seen by the scheduler
   int release_count;
@@ -247,6 +275,10 @@ module tb_csr;
     return 16'(16'h1000 + 4 * flow);
   endfunction
 
+  function automatic logic [15:0] cap_addr(input int flow);
+    return 16'(16'h2000 + 4 * flow);
+  endfunction
+
   function automatic tm_events_t single_event(input int index);
     logic [NUM_COUNTERS-1:0] bits;
     bits = '0;
@@ -270,10 +302,10 @@ module tb_csr;
     rst_n = 1'b1;
     for (int i = 0; i < NUM_COUNTERS; i++) expected_count[i] = 0;
     for (int f = 0; f < NUM_FLOWS; f++) expected_quantum[f] = quantum_t'(QUANTUM_RESET);
+    for (int f = 0; f < NUM_FLOWS; f++) expected_cap[f] = count_t'(FLOW_CAP_RESET);
   endtask
 
   task automatic check_reset_values();
-    check("cfg flow_cap", 32'(cfg.flow_cap), BUF_FLITS);
     check("cfg max_pkt_len", 32'(cfg.max_pkt_len), MAX_PKT_LEN);
     check("cfg stall_limit", 32'(cfg.stall_limit), STALL_LIMIT_RESET);
     check("cfg replay_timeout", 32'(cfg.replay_timeout), REPLAY_TIMEOUT_RESET);
@@ -286,7 +318,7 @@ module tb_csr;
     read_check(STATUS, 0);
     read_check(IRQ_STATUS, 0);
     read_check(IRQ_ENABLE, 0);
-    read_check(FLOW_CAP, BUF_FLITS);
+    read_check(OLD_FLOW_CAP, 0, 1'b1);
     read_check(MAX_LEN, MAX_PKT_LEN);
     read_check(STALL_LIMIT, STALL_LIMIT_RESET);
     read_check(REPLAY_TIMEOUT, REPLAY_TIMEOUT_RESET);
@@ -300,6 +332,8 @@ module tb_csr;
     check_counters();
     read_check(quantum_addr(0), QUANTUM_RESET);
     read_check(quantum_addr(NUM_FLOWS - 1), QUANTUM_RESET);
+    read_check(cap_addr(0), BUF_FLITS);
+    read_check(cap_addr(NUM_FLOWS - 1), BUF_FLITS);
   endtask
 
   task automatic test_read_write();
@@ -309,13 +343,13 @@ module tb_csr;
     write_check(CTRL, 0);
     read_check(CTRL, 0);
 
-    write_check(FLOW_CAP, 0);
-    read_check(FLOW_CAP, 0);
-    write_check(FLOW_CAP, BUF_FLITS / 3);
-    read_check(FLOW_CAP, BUF_FLITS / 3);
-    check("cfg flow_cap", 32'(cfg.flow_cap), BUF_FLITS / 3);
-    write_check(FLOW_CAP, BUF_FLITS);
-    read_check(FLOW_CAP, BUF_FLITS);
+    write_check(cap_addr(2 % NUM_FLOWS), 0);
+    read_check(cap_addr(2 % NUM_FLOWS), 0);
+    write_check(cap_addr(2 % NUM_FLOWS), BUF_FLITS / 3);
+    read_check(cap_addr(2 % NUM_FLOWS), BUF_FLITS / 3);
+    check("cap table", 32'(cap_table[2%NUM_FLOWS]), BUF_FLITS / 3);
+    write_check(cap_addr(2 % NUM_FLOWS), BUF_FLITS);
+    read_check(cap_addr(2 % NUM_FLOWS), BUF_FLITS);
 
     write_check(MAX_LEN, 1);
     read_check(MAX_LEN, 1);
@@ -350,10 +384,16 @@ module tb_csr;
   endtask
 
   task automatic test_range_errors();
-    write_check(FLOW_CAP, BUF_FLITS - 3);
-    write_check(FLOW_CAP, BUF_FLITS + 1, 1'b1);
-    write_check(FLOW_CAP, 32'h8000_0000, 1'b1);
-    read_check(FLOW_CAP, BUF_FLITS - 3);
+    write_check(cap_addr(1), BUF_FLITS - 3);
+    write_check(cap_addr(1), BUF_FLITS + 1, 1'b1);
+    write_check(cap_addr(1), 32'h8000_0000, 1'b1);
+    write_check(cap_addr(1), 32'h0001_0000, 1'b1);
+    read_check(cap_addr(1), BUF_FLITS - 3);
+    expected_cap[1] = count_t'(BUF_FLITS - 3);
+
+    // the single cap register is gone
+    write_check(OLD_FLOW_CAP, 5, 1'b1);
+    read_check(OLD_FLOW_CAP, 0, 1'b1);
 
     write_check(MAX_LEN, 3);
     write_check(MAX_LEN, 0, 1'b1);
@@ -395,13 +435,20 @@ module tb_csr;
     read_check(counter_addr(NUM_COUNTERS), 0, 1'b1);
     read_check(16'h01FC, 0, 1'b1);
     read_check(quantum_addr(NUM_FLOWS), 0, 1'b1);
-    read_check(16'h2000, 0, 1'b1);
+    read_check(16'h1FFC, 0, 1'b1);
+    read_check(cap_addr(NUM_FLOWS), 0, 1'b1);
+    read_check(16'h2FFC, 0, 1'b1);
+    read_check(16'h2002, 0, 1'b1);
+    read_check(16'h3000, 0, 1'b1);
     read_check(16'hFFFC, 0, 1'b1);
     write_check(16'h000C, 32'hFFFF_FFFF, 1'b1);
     write_check(16'h0022, 32'h1, 1'b1);
-    write_check(16'h2000, 32'h1, 1'b1);
+    write_check(16'h3000, 32'h1, 1'b1);
     write_check(16'h1002, QUANTUM_MIN, 1'b1);
-    read_check(FLOW_CAP, BUF_FLITS - 3);
+    write_check(16'h2001, 1, 1'b1);
+    write_check(cap_addr(NUM_FLOWS), 1, 1'b1);
+    write_check(16'h2FFC, 1, 1'b1);
+    read_check(cap_addr(1), BUF_FLITS - 3);
     read_check(quantum_addr(0), QUANTUM_RESET);
   endtask
 
@@ -629,12 +676,135 @@ module tb_csr;
     read_check(16'h004C, 0, 1'b1);
   endtask
 
+  // every entry of the cap window, one write pulse per accepted write
+  task automatic test_caps();
+    int writes;
+    logic [31:0] value;
+
+    writes = cap_writes;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      value = 32'((f * 67 + 3) % (BUF_FLITS + 1));
+      write_check(cap_addr(f), value);
+      expected_cap[f] = count_t'(value);
+    end
+    check("cap write pulses", 32'(cap_writes - writes), NUM_FLOWS);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      read_check(cap_addr(f), 32'(expected_cap[f]));
+      check("cap table", 32'(cap_table[f]), 32'(expected_cap[f]));
+    end
+    writes = cap_writes;
+    write_check(cap_addr(0), BUF_FLITS + 1, 1'b1);
+    write_check(cap_addr(0), 32'hFFFF_FFFF, 1'b1);
+    check("cap write pulses after errors", 32'(cap_writes - writes), 0);
+    write_check(cap_addr(0), 0);
+    write_check(cap_addr(0), BUF_FLITS);
+    expected_cap[0] = count_t'(BUF_FLITS);
+    read_check(cap_addr(0), BUF_FLITS);
+  endtask
+
+  task automatic write_strobe_check(input logic [15:0] addr, input logic [31:0] data,
+                                    input logic [3:0] strobes, input tm_events_t wait_events = '0);
+    pstrb = strobes;
+    write_check(addr, data, 1'b1, wait_events);
+    pstrb = 4'hF;
+  endtask
+
+  // a write without all four byte strobes is refused everywhere and changes nothing
+  task automatic test_strobes();
+    logic [3:0] partial[5];
+    tm_events_t e;
+    int pops_before;
+    int releases;
+    int writes;
+
+    partial = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE};
+    foreach (partial[i]) begin
+      write_strobe_check(CTRL, 32'h1, partial[i]);
+      write_strobe_check(MAX_LEN, 32'h2, partial[i]);
+      write_strobe_check(STALL_LIMIT, 32'h0101, partial[i]);
+      write_strobe_check(REPLAY_TIMEOUT, 32'h0101, partial[i]);
+      write_strobe_check(SCRUB_INTERVAL, 32'h0101, partial[i]);
+      write_strobe_check(NAK_LIMIT, 32'h01, partial[i]);
+      write_strobe_check(IRQ_ENABLE, 32'hFF, partial[i]);
+      write_strobe_check(ID, 32'h0, partial[i]);
+      write_strobe_check(STATUS, 32'h0, partial[i]);
+      write_strobe_check(16'h000C, 32'h0, partial[i]);
+    end
+    read_check(CTRL, 0);
+    read_check(MAX_LEN, 3);
+    read_check(STALL_LIMIT, 32'hFFFF);
+    read_check(REPLAY_TIMEOUT, 32'h1234);
+    read_check(SCRUB_INTERVAL, 0);
+    read_check(NAK_LIMIT, 32'hA5);
+    read_check(IRQ_ENABLE, 0);
+
+    // quantum and cap entries
+    writes = cap_writes;
+    write_check(quantum_addr(2 % NUM_FLOWS), QUANTUM_MIN);
+    write_strobe_check(quantum_addr(2 % NUM_FLOWS), QUANTUM_MAX, 4'h1);
+    write_strobe_check(quantum_addr(2 % NUM_FLOWS), QUANTUM_MAX, 4'h3);
+    read_check(quantum_addr(2 % NUM_FLOWS), QUANTUM_MIN);
+    expected_quantum[2%NUM_FLOWS] = quantum_t'(QUANTUM_MIN);
+    write_check(cap_addr(2 % NUM_FLOWS), 7);
+    write_strobe_check(cap_addr(2 % NUM_FLOWS), 1, 4'h1);
+    write_strobe_check(cap_addr(2 % NUM_FLOWS), 1, 4'hE);
+    read_check(cap_addr(2 % NUM_FLOWS), 7);
+    expected_cap[2%NUM_FLOWS] = count_t'(7);
+    check("cap write pulses with strobes", 32'(cap_writes - writes), 1);
+
+    // write-one-to-clear status keeps its bits
+    e = '0;
+    e.ecc_corrected = 1'b1;
+    e.stall_timeout = 1'b1;
+    pulse(e);
+    read_check(IRQ_STATUS, 32'h09);
+    write_strobe_check(IRQ_STATUS, 32'hFF, 4'h1);
+    write_strobe_check(IRQ_STATUS, 32'hFF, 4'h0);
+    read_check(IRQ_STATUS, 32'h09);
+    write_check(IRQ_STATUS, 32'hFF);
+    read_check(IRQ_STATUS, 0);
+
+    // a refused counter clear leaves the count, and an event in its wait state still counts
+    pulse(single_event(4));
+    write_strobe_check(counter_addr(4), 0, 4'h7, single_event(4));
+    expected_count[4]++;
+    read_check(counter_addr(4), 32'(expected_count[4]));
+
+    // error log pop and overflow clear
+    @(negedge clk);
+    log_push = 1'b1;
+    log_push_entry = '{err_type: ERR_STALL, flow : flow_t'(1), info: 16'h0001};
+    log_set_overflow = 1'b1;
+    @(negedge clk);
+    log_push = 1'b0;
+    log_set_overflow = 1'b0;
+    pops_before = log_pops;
+    write_strobe_check(ERRLOG_POP, 0, 4'h1);
+    check("pop with strobes", 32'(log_pops), 32'(pops_before));
+    write_strobe_check(ERRLOG_CTRL, 1, 4'h1);
+    read_check(STATUS, 32'h0001_0101);
+    write_check(ERRLOG_POP, 0);
+    write_check(ERRLOG_CTRL, 1);
+    read_check(STATUS, 32'h0000_0001);
+    write_check(IRQ_STATUS, 32'hFF);
+
+    // release
+    releases = release_count;
+    write_strobe_check(QUARANTINE_RELEASE, 1, 4'h1);
+    check("release with strobes", 32'(release_count - releases), 0);
+
+    // strobes are ignored on reads
+    pstrb = 4'h0;
+    read_check(ID, ID_VALUE);
+    read_check(cap_addr(2 % NUM_FLOWS), 7);
+    pstrb = 4'hF;
+  endtask
+
   // random accesses to configuration registers and quanta against a plain model
   task automatic test_random();
     logic [15:0] limit_addr[4];
     logic [31:0] limit_value[4];
     logic [31:0] limit_mask[4];
-    logic [31:0] flow_cap_value;
     logic [31:0] max_len_value;
     logic [31:0] data;
     logic [31:0] read_data;
@@ -650,7 +820,6 @@ module tb_csr;
     for (int i = 0; i < 4; i++) begin
       apb_transfer(limit_addr[i], 1'b0, '0, '0, limit_value[i], error);
     end
-    apb_transfer(FLOW_CAP, 1'b0, '0, '0, flow_cap_value, error);
     apb_transfer(MAX_LEN, 1'b0, '0, '0, max_len_value, error);
 
     for (int n = 0; n < NUM_RANDOM; n++) begin
@@ -673,13 +842,18 @@ module tb_csr;
           end
         end
         1: begin
-          apb_transfer(FLOW_CAP, write, data, '0, read_data, error);
+          flow = $urandom_range(0, NUM_FLOWS - 1);
+          pstrb = ($urandom_range(0, 3) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
+          apb_transfer(cap_addr(flow), write, data, '0, read_data, error);
           if (write) begin
-            check("random flow cap error", 32'(error), 32'(data > BUF_FLITS));
-            if (data <= BUF_FLITS) flow_cap_value = data;
+            bad_value = data > BUF_FLITS || pstrb != 4'hF;
+            check("random cap error", 32'(error), 32'(bad_value));
+            if (!bad_value) expected_cap[flow] = count_t'(data);
           end else begin
-            check("random flow cap", read_data, flow_cap_value);
+            check("random cap", read_data, 32'(expected_cap[flow]));
+            check("random cap read error", 32'(error), 0);
           end
+          pstrb = 4'hF;
         end
         2: begin
           data = data % (2 * MAX_PKT_LEN);
@@ -710,8 +884,10 @@ module tb_csr;
         end
       endcase
     end
-    check("cfg flow_cap", 32'(cfg.flow_cap), flow_cap_value);
     check("cfg max_pkt_len", 32'(cfg.max_pkt_len), max_len_value);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      check("random cap table", 32'(cap_table[f]), 32'(expected_cap[f]));
+    end
     check("cfg stall_limit", 32'(cfg.stall_limit), limit_value[0]);
     check("cfg replay_timeout", 32'(cfg.replay_timeout), limit_value[1]);
     check("cfg nak_limit", 32'(cfg.nak_limit), limit_value[3]);
@@ -722,9 +898,16 @@ module tb_csr;
     logic [31:0] data;
     logic error;
 
-    apb_transfer(FLOW_CAP, 1'b1, 32'(BUF_FLITS / 2), '0, data, error, 1'b0);
-    apb_transfer(FLOW_CAP, 1'b0, '0, '0, data, error, 1'b0);
-    check("back-to-back flow cap", data, BUF_FLITS / 2);
+    apb_transfer(cap_addr(NUM_FLOWS - 1), 1'b1, 32'(BUF_FLITS / 2), '0, data, error, 1'b0);
+    apb_transfer(cap_addr(NUM_FLOWS - 1), 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back cap", data, BUF_FLITS / 2);
+    apb_transfer(cap_addr(0), 1'b1, 32'(BUF_FLITS / 4), '0, data, error, 1'b0);
+    apb_transfer(cap_addr(NUM_FLOWS - 1), 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back cap of another flow", data, BUF_FLITS / 2);
+    apb_transfer(cap_addr(0), 1'b0, '0, '0, data, error, 1'b0);
+    check("back-to-back cap after another read", data, BUF_FLITS / 4);
+    expected_cap[NUM_FLOWS-1] = count_t'(BUF_FLITS / 2);
+    expected_cap[0] = count_t'(BUF_FLITS / 4);
     apb_transfer(quantum_addr(1), 1'b1, 32'(QUANTUM_MIN + 1), '0, data, error, 1'b0);
     apb_transfer(quantum_addr(1), 1'b0, '0, '0, data, error, 1'b0);
     check("back-to-back quantum", data, QUANTUM_MIN + 1);
@@ -741,12 +924,12 @@ module tb_csr;
     logic [31:0] data;
     logic error;
 
-    write_check(FLOW_CAP, 5);
+    write_check(cap_addr(1), 5);
     pulse(single_event(0));
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
-    paddr = FLOW_CAP;
+    paddr = cap_addr(1);
     pwrite = 1'b1;
     pwdata = 9;
     @(negedge clk);
@@ -765,12 +948,24 @@ module tb_csr;
     rst_n = 1'b1;
     for (int i = 0; i < NUM_COUNTERS; i++) expected_count[i] = 0;
     for (int f = 0; f < NUM_FLOWS; f++) expected_quantum[f] = quantum_t'(QUANTUM_RESET);
+    for (int f = 0; f < NUM_FLOWS; f++) expected_cap[f] = count_t'(FLOW_CAP_RESET);
 
     // the driver starts its setup phase on the first edge after the release
-    apb_transfer(FLOW_CAP, 1'b0, '0, '0, data, error);
-    check("flow cap after reset", data, BUF_FLITS);
+    apb_transfer(cap_addr(1), 1'b0, '0, '0, data, error);
+    check("cap after reset", data, BUF_FLITS);
     check("error after reset", 32'(error), 0);
     check_reset_values();
+
+    // a cap write as the first access after a reset
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_transfer(cap_addr(1), 1'b1, 32'd0, '0, data, error, 1'b0);
+    check("cap write error after reset", 32'(error), 0);
+    apb_transfer(cap_addr(1), 1'b0, '0, '0, data, error);
+    check("cap written first after reset", data, 0);
+    check("cap table after reset", 32'(cap_table[1]), 0);
+    expected_cap[1] = '0;
   endtask
 
   initial begin
@@ -780,6 +975,7 @@ module tb_csr;
     pwrite = 1'b0;
     paddr = '0;
     pwdata = '0;
+    pstrb = 4'hF;
     events = '0;
     log_push = 1'b0;
     log_push_entry = '0;
@@ -798,6 +994,8 @@ module tb_csr;
     test_error_log();
     test_quanta();
     test_quarantine();
+    test_caps();
+    test_strobes();
     test_random();
     test_back_to_back();
     test_reset_in_access();

@@ -52,6 +52,11 @@ module tb_ingress;
   logic ing_guard_err_valid;
   err_report_t ing_guard_err;
   tm_events_t ing_events;
+  logic csr_ing_cap_write_valid;
+  flow_t csr_ing_cap_write_flow;
+  count_t csr_ing_cap_write_value;
+  flow_t csr_ing_cap_read_flow;
+  count_t ing_csr_cap_read_value;
 
   // stub buffer
   addr_t write_addr_q;
@@ -117,7 +122,12 @@ module tb_ingress;
       .ing_guard_open_count      (ing_guard_open_count),
       .ing_guard_err_valid       (ing_guard_err_valid),
       .ing_guard_err             (ing_guard_err),
-      .ing_events                (ing_events)
+      .ing_events                (ing_events),
+      .csr_ing_cap_write_valid   (csr_ing_cap_write_valid),
+      .csr_ing_cap_write_flow    (csr_ing_cap_write_flow),
+      .csr_ing_cap_write_value   (csr_ing_cap_write_value),
+      .csr_ing_cap_read_flow     (csr_ing_cap_read_flow),
+      .ing_csr_cap_read_value    (ing_csr_cap_read_value)
   );
 
   // stub buffer: address counter and registered free count
@@ -382,6 +392,32 @@ module tb_ingress;
     end
   endtask
 
+  // one cap write as the registers give it, valid for one cycle from a falling edge
+  task automatic write_cap(input flow_t flow, input int value);
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b1;
+    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_value = count_t'(value);
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b0;
+  endtask
+
+  // every flow, at the register pace of one write in three cycles
+  task automatic set_caps(input int value);
+    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      write_cap(flow_t'(flow), value);
+      @(negedge clk);
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic check_cap_read(input flow_t flow, input int expected);
+    @(negedge clk);
+    csr_ing_cap_read_flow = flow;
+    #1;
+    check_count($sformatf("cap read of flow %0d", flow), int'(ing_csr_cap_read_value), expected);
+  endtask
+
   // normal traffic at one flit a cycle
   task automatic test_basic();
     int stalls;
@@ -504,8 +540,7 @@ module tb_ingress;
 
     // first presented within the lag, transferred after it
     fill_free(MAX_PKT_LEN + CAP - 1, flow_of(int'(flow) + 1));
-    cfg.flow_cap = count_t'(CAP);
-    idle(NUM_FLOWS + 2);
+    set_caps(CAP);
     send_packet(flow, CAP);
     idle(0);
     wait_xoff(flow);
@@ -554,8 +589,7 @@ module tb_ingress;
     release_packet();
     check_count("xoff after the release", int'(xbar_xoff[flow]), 0);
     release_all();
-    cfg.flow_cap = count_t'(BUF_FLITS);
-    idle(NUM_FLOWS + 2);
+    set_caps(BUF_FLITS);
   endtask
 
   // a tail written in the cycle another packet of its flow ends
@@ -564,7 +598,7 @@ module tb_ingress;
     xbar_flit_t flit;
     flow_t flow;
     flow = flow_of(2);
-    cfg.flow_cap = count_t'(CAP);
+    write_cap(flow, CAP);
     send_packet(flow, 3);
     drain();
     packet = stored_packets.pop_front();
@@ -581,10 +615,10 @@ module tb_ingress;
     fbuf_pkt_end_valid_s3 = 1'b0;
     free_release = '0;
     drain();
-    check_count("count after same-cycle update", int'(u_dut.flow_count[flow]), 1);
+    check_count("count after same-cycle update", int'(u_dut.flow_hold[flow].count), 1);
     check_count("xoff after same-cycle update", int'(xbar_xoff[flow]), 0);
     release_all();
-    cfg.flow_cap = count_t'(BUF_FLITS);
+    write_cap(flow, BUF_FLITS);
   endtask
 
   // backpressure and the admission reserve
@@ -656,32 +690,166 @@ module tb_ingress;
     expected_writes.push_back(stomp_flit(flow));
   endtask
 
-  // a new cap reaches every flow through the sweep
-  task automatic test_cap_sweep();
+  // cap written in cycle w: xoff follows the old cap in w+1 and the new one from w+2
+  task automatic check_cap_step(input flow_t flow, input int value, input int old_xoff,
+                                input int new_xoff);
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b1;
+    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_value = count_t'(value);
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b0;
+    check_count($sformatf("xoff of flow %0d in the cycle after the cap write", flow),
+                int'(xbar_xoff[flow]), old_xoff);
+    @(negedge clk);
+    check_count($sformatf("xoff of flow %0d two cycles after the cap write", flow),
+                int'(xbar_xoff[flow]), new_xoff);
+  endtask
+
+  // caps of one flow each: exact timing, lowered and raised around the count, zero, and reads
+  task automatic test_cap_table();
     flow_t flow;
-    flow = flow_t'(NUM_FLOWS - 1);
+    flow_t other;
+    int baseline;
+    flow  = flow_t'(NUM_FLOWS - 1);
+    other = flow_of(1);
     send_packet(flow, 2);
+    send_packet(other, 3);
     drain();
     check_count("xoff before the cap change", int'(xbar_xoff[flow]), 0);
-    cfg.flow_cap = count_t'(2);
-    repeat (NUM_FLOWS + 1) @(negedge clk);
-    check_count("xoff after the sweep", int'(xbar_xoff[flow]), 1);
-    check_count("flows off after the sweep", $countones(xbar_xoff), 1);
-    cfg.flow_cap = count_t'(0);
-    repeat (NUM_FLOWS + 1) @(negedge clk);
+
+    // lowered to the count, then below it, then raised above it while high
+    check_cap_step(flow, 2, 0, 1);
+    check_count("flows off with one cap at the count", $countones(xbar_xoff), 1);
+    check_cap_step(flow, 1, 1, 1);
+    check_cap_step(flow, 3, 1, 0);
+    check_cap_step(flow, 0, 0, 1);
+    check_cap_read(flow, 0);
+    check_cap_read(other, BUF_FLITS);
+
+    // two flows with their own caps under one load
+    check_cap_step(other, 4, 0, 0);
+    baseline = count_xoff;
+    send_packet(other, 1);
+    send_packet(flow, 1, 1'b0);
+    drain();
+    check_count("xoff of the flow at its cap", int'(xbar_xoff[other]), 1);
+    check_count("count of the flow with cap zero", int'(u_dut.flow_hold[flow].count), 2);
+    check_count("discards at cap zero", count_xoff - baseline, 1);
+    check_reports(ERR_XOFF_DISCARD, flow);
+    check_cap_step(other, BUF_FLITS, 1, 0);
+    check_cap_step(flow, BUF_FLITS, 1, 0);
+
+    // every flow at cap zero and back
+    set_caps(0);
     check_count("flows off with a cap of zero", $countones(xbar_xoff), NUM_FLOWS);
-    cfg.flow_cap = count_t'(BUF_FLITS);
-    repeat (NUM_FLOWS + 1) @(negedge clk);
+    set_caps(BUF_FLITS);
+    check_count("flows off with the reset cap", $countones(xbar_xoff), 0);
     release_all();
     check_count("flows off at the end", $countones(xbar_xoff), 0);
+  endtask
+
+  // a cap write in the cycle of a count update of its flow, and in the cycle after
+  task automatic test_cap_with_update();
+    stored_packet_t packet;
+    xbar_flit_t flit;
+    flow_t flow;
+    flow = flow_of(5);
+    write_cap(flow, CAP);
+    send_packet(flow, CAP - 1);
+    drain();
+    check_count("xoff below the cap", int'(xbar_xoff[flow]), 0);
+
+    // tail stored in the cycle of a raise: old cap in w+1, new cap from w+2
+    flit = make_flit(flow, 1'b1, 1'b1);
+    expected_writes.push_back(stored(flit, flow));
+    send(flit);
+    @(negedge clk);
+    xbar_valid = 1'b0;
+    check_count("tail write in the cap write cycle", int'(ing_guard_pkt_in_valid_s1), 1);
+    csr_ing_cap_write_valid = 1'b1;
+    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_value = count_t'(CAP + 1);
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b0;
+    check_count("xoff on the old cap after a same-cycle tail", int'(xbar_xoff[flow]), 1);
+    @(negedge clk);
+    check_count("xoff on the new cap after a same-cycle tail", int'(xbar_xoff[flow]), 0);
+    check_count("count after a same-cycle tail", int'(u_dut.flow_hold[flow].count), CAP);
+
+    // packet end in the cycle after a lowering: the end already compares with the new cap
+    write_cap(flow, 1);
+    packet = stored_packets.pop_front();
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, default: 1'b0};
+    free_release = count_t'(packet.len);
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+    check_count("xoff after an end in the cycle after the write", int'(xbar_xoff[flow]), 1);
+    check_count("count after the end", int'(u_dut.flow_hold[flow].count), 1);
+
+    // packet end in the cycle of a lowering to zero: 0 >= 1 in w+1, 0 >= 0 from w+2
+    packet = stored_packets.pop_front();
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, default: 1'b0};
+    free_release = count_t'(packet.len);
+    csr_ing_cap_write_valid = 1'b1;
+    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_value = '0;
+    @(negedge clk);
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+    csr_ing_cap_write_valid = 1'b0;
+    check_count("xoff on the old cap after a same-cycle end", int'(xbar_xoff[flow]), 0);
+    @(negedge clk);
+    check_count("xoff on the new cap after a same-cycle end", int'(xbar_xoff[flow]), 1);
+    check_count("count after the last end", int'(u_dut.flow_hold[flow].count), 0);
+    release_all();
+    write_cap(flow, BUF_FLITS);
+    idle(2);
+    check_count("xoff at the end of the update test", int'(xbar_xoff[flow]), 0);
+  endtask
+
+  // a cap written in the first cycle after reset, then heads of that flow are discarded
+  task automatic test_cap_after_reset();
+    flow_t flow;
+    int baseline;
+    flow = flow_of(3);
+    release_all();
+    idle(4);
+    reports.delete();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    csr_ing_cap_write_valid = 1'b1;
+    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_value = '0;
+    @(negedge clk);
+    csr_ing_cap_write_valid = 1'b0;
+    check_count("xoff in the cycle after a write out of reset", int'(xbar_xoff[flow]), 0);
+    @(negedge clk);
+    check_count("xoff two cycles after a write out of reset", int'(xbar_xoff[flow]), 1);
+    check_count("flows off out of reset", $countones(xbar_xoff), 1);
+    check_cap_read(flow, 0);
+    check_cap_read(flow_of(4), BUF_FLITS);
+    baseline = count_xoff;
+    repeat (XOFF_LAG) @(negedge clk);
+    send_packet(flow, 2, 1'b0);
+    drain();
+    check_count("discards at cap zero", count_xoff - baseline, 1);
+    check_reports(ERR_XOFF_DISCARD, flow);
+    write_cap(flow, BUF_FLITS);
+    idle(2);
   endtask
 
   // a read-out that leaves the count exactly at the cap keeps xoff high
   task automatic test_cap_exact();
     flow_t flow;
     flow = flow_of(1);
-    cfg.flow_cap = count_t'(CAP);
-    idle(NUM_FLOWS + 2);
+    write_cap(flow, CAP);
     send_packet(flow, 2);
     send_packet(flow, CAP);
     idle(0);
@@ -693,8 +861,8 @@ module tb_ingress;
       @(negedge clk);
     end
     release_all();
-    cfg.flow_cap = count_t'(BUF_FLITS);
-    idle(NUM_FLOWS + 2);
+    write_cap(flow, BUF_FLITS);
+    idle(2);
     check_count("flows off after the cap test", $countones(xbar_xoff), 0);
   endtask
 
@@ -810,9 +978,9 @@ module tb_ingress;
     // stored flits are counted at the abort, the rest of the packet changes nothing
     send_open(flow, 2);
     drain();
-    check_count("count before the abort", int'(u_dut.flow_count[flow]), 0);
+    check_count("count before the abort", int'(u_dut.flow_hold[flow].count), 0);
     abort(flow);
-    check_count("count after the abort", int'(u_dut.flow_count[flow]), 2);
+    check_count("count after the abort", int'(u_dut.flow_hold[flow].count), 2);
     writes = write_total;
     events = count_flit_in + count_pkt_in + count_headless + count_missing_tail;
     send_rest(flow, 3, 1'b1);
@@ -820,11 +988,11 @@ module tb_ingress;
     check_count("writes of the discarded rest", write_total - writes, 0);
     check_count("events of the discarded rest",
                 count_flit_in + count_pkt_in + count_headless + count_missing_tail - events, 0);
-    check_count("count after the discarded rest", int'(u_dut.flow_count[flow]), 2);
+    check_count("count after the discarded rest", int'(u_dut.flow_hold[flow].count), 2);
     send_packet(other, 2);
     drain();
     release_aborted(2, 1'b1, 1);
-    check_count("count after the release", int'(u_dut.flow_count[flow]), 0);
+    check_count("count after the release", int'(u_dut.flow_hold[flow].count), 0);
     release_all();
     check_no_reports();
 
@@ -846,8 +1014,8 @@ module tb_ingress;
       end
     join
     drain();
-    check_count("count after the abort with a held flit", int'(u_dut.flow_count[flow]), 1);
-    check_count("count of the packet behind it", int'(u_dut.flow_count[other]), 2);
+    check_count("count after the abort with a held flit", int'(u_dut.flow_hold[flow].count), 1);
+    check_count("count of the packet behind it", int'(u_dut.flow_hold[other].count), 2);
     release_aborted(1, 1'b0, 0);
     release_all();
     check_no_reports();
@@ -873,7 +1041,7 @@ module tb_ingress;
     join
     send_rest(flow, 1, 1'b1);
     drain();
-    check_count("count after an abort with a write", int'(u_dut.flow_count[flow]), 2);
+    check_count("count after an abort with a write", int'(u_dut.flow_hold[flow].count), 2);
     release_aborted(1, 1'b0, 1);
 
     send_open(flow, 1);
@@ -893,7 +1061,7 @@ module tb_ingress;
     join
     drain();
     check_count("missing tails of the stomp dropped by an abort", count_missing_tail - missing, 1);
-    check_count("count after the dropped stomp flit", int'(u_dut.flow_count[flow]), 1);
+    check_count("count after the dropped stomp flit", int'(u_dut.flow_hold[flow].count), 1);
     check_reports(ERR_MISSING_TAIL, flow);
     release_aborted(1, 1'b0, 0);
     release_all();
@@ -931,11 +1099,11 @@ module tb_ingress;
     fbuf_drain_end_valid = 1'b0;
     free_release = '0;
     drain();
-    check_count("count after three updates in one cycle", int'(u_dut.flow_count[flow]), 1);
+    check_count("count after three updates in one cycle", int'(u_dut.flow_hold[flow].count), 1);
     void'(stored_packets.pop_front());
     void'(stored_packets.pop_front());
     release_all();
-    check_count("count at the end of the abort test", int'(u_dut.flow_count[flow]), 0);
+    check_count("count at the end of the abort test", int'(u_dut.flow_hold[flow].count), 0);
   endtask
 
   initial begin
@@ -956,7 +1124,10 @@ module tb_ingress;
     count_missing_tail = 0;
     stall_cycles = 0;
     cfg = '0;
-    cfg.flow_cap = count_t'(FLOW_CAP_RESET);
+    csr_ing_cap_write_valid = 1'b0;
+    csr_ing_cap_write_flow = '0;
+    csr_ing_cap_write_value = '0;
+    csr_ing_cap_read_flow = '0;
     cfg.max_pkt_len = len_t'(MAX_PKT_LEN);
     xbar_valid = 1'b0;
     xbar_flit = '0;
@@ -988,14 +1159,18 @@ module tb_ingress;
     test_same_cycle();
     $display("%0t: backpressure", $time);
     test_backpressure();
-    $display("%0t: cap_sweep", $time);
-    test_cap_sweep();
+    $display("%0t: cap_table", $time);
+    test_cap_table();
+    $display("%0t: cap_with_update", $time);
+    test_cap_with_update();
     $display("%0t: write_stall", $time);
     test_write_stall();
     $display("%0t: cap_exact", $time);
     test_cap_exact();
     $display("%0t: abort", $time);
     test_abort();
+    $display("%0t: cap_after_reset", $time);
+    test_cap_after_reset();
 
     check_count("flit_in events", count_flit_in, write_total);
     check_count("free entries at the end", int'(fbuf_free_count), BUF_FLITS);
