@@ -160,6 +160,11 @@ module ro_fbuf
   addr_t scrub_report_addr_q;
   logic [NUM_BANKS-1:0] bank_scrub_read;
   logic [NUM_BANKS-1:0] bank_scrub_write;
+  logic [BUF_FLITS-1:0] scrub_marked_q;
+  logic scrub_marked;
+  logic scrub_mark_set;
+  logic scrub_clear_valid_q;
+  addr_t scrub_clear_addr_q;
 
   // allocation and free
   ro_fbuf_alloc u_alloc (
@@ -471,6 +476,7 @@ module ro_fbuf
 
   // a word with any uncorrectable part is left as it is
   assign scrub_uncorrectable = scrub_state_q == SCRUB_CHECK && (|scrub_word_uncorrectable);
+  assign scrub_marked = scrub_marked_q[scrub_addr_q];
   assign scrub_corrected = scrub_state_q == SCRUB_CHECK && (|scrub_word_corrected) &&
       !scrub_uncorrectable;
 
@@ -499,7 +505,7 @@ module ro_fbuf
         end
       end
       SCRUB_CHECK: begin
-        scrub_report_load = scrub_uncorrectable && !scrub_stale_now;
+        scrub_report_load = scrub_uncorrectable && !scrub_stale_now && !scrub_marked;
         if (scrub_corrected && !scrub_stale_now) begin
           scrub_state_d = SCRUB_WRITE;
         end else begin
@@ -537,6 +543,36 @@ module ro_fbuf
   always_ff @(posedge clk) begin
     if (scrub_state_q == SCRUB_CHECK) begin
       scrub_data_q <= scrub_corrected_data;
+    end
+  end
+
+  // double-bit words already reported, until the intake writes the address again
+  // The clear is taken a cycle late from registers, off the allocator's path. No check of that
+  // address can fall in between, because the scrub never reads a bank in the cycle it is written.
+  assign scrub_mark_set = scrub_report_load && scrub_state_q == SCRUB_CHECK;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_clear_valid_q <= 1'b0;
+      scrub_clear_addr_q  <= '0;
+    end else begin
+      scrub_clear_valid_q <= ing_fbuf_write_valid_s1;
+      if (ing_fbuf_write_valid_s1) begin
+        scrub_clear_addr_q <= write_addr_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_marked_q <= '0;
+    end else begin
+      if (scrub_mark_set) begin
+        scrub_marked_q[scrub_addr_q] <= 1'b1;
+      end
+      if (scrub_clear_valid_q) begin
+        scrub_marked_q[scrub_clear_addr_q] <= 1'b0;
+      end
     end
   end
 

@@ -198,6 +198,7 @@ module tb_fbuf;
   bit scrub_report_corrected[$];
   addr_t scrub_report_addr[$];
   int scrub_double_reports[BUF_FLITS];
+  int scrub_reported_flit[BUF_FLITS];
   int scrub_visits[BUF_FLITS];
   int scrub_passes;
   int scrub_writes;
@@ -540,9 +541,6 @@ module tb_fbuf;
     corrected = scrub_report_corrected.pop_front();
     addr = scrub_report_addr.pop_front();
     scrub_reports++;
-    if (int'(addr) == scrub_rate_addr) begin
-      scrub_rate_cycles.push_back(cycles);
-    end
     if (!fbuf_guard_err_valid || fbuf_events.ecc_corrected !== corrected ||
         fbuf_events.ecc_uncorrectable !== !corrected || fbuf_guard_err.flow !== '0 ||
         fbuf_guard_err.info !== 16'(addr) ||
@@ -567,6 +565,9 @@ module tb_fbuf;
     flit = addr_flit[addr];
     if (u_dut.scrub_done) begin
       scrub_visits[addr]++;
+      if (int'(addr) == scrub_rate_addr) begin
+        scrub_rate_cycles.push_back(cycles);
+      end
       if (int'(addr) == BUF_FLITS - 1) begin
         scrub_passes++;
       end
@@ -587,6 +588,10 @@ module tb_fbuf;
         if (flit < 0 || !flit_double_error[flit]) begin
           fail($sformatf("scrub reports a double-bit error at address %0d without one", addr));
         end
+        if (flit >= 0 && scrub_reported_flit[addr] == flit) begin
+          fail($sformatf("scrub reports address %0d again before it is written", addr));
+        end
+        scrub_reported_flit[addr] = flit;
       end
     end
   endtask
@@ -1277,7 +1282,7 @@ module tb_fbuf;
   endtask
 
   // Scrub behind a held link. Single-bit faults in stored flits are corrected before the read,
-  // double-bit faults are reported once per pass in stored flits and never in free entries.
+  // double-bit faults are reported once in stored flits and never in free entries.
   task automatic run_scrub_hold();
     localparam int Interval = 2;
     int stored[$];
@@ -1353,8 +1358,7 @@ module tb_fbuf;
       end
     end
     foreach (doubles[count]) begin
-      if (scrub_visits[doubles[count]] < 2 ||
-          scrub_double_reports[doubles[count]] != scrub_visits[doubles[count]]) begin
+      if (scrub_visits[doubles[count]] < 2 || scrub_double_reports[doubles[count]] != 1) begin
         fail($sformatf(
              "double-bit fault at address %0d reported %0d times in %0d visits",
              doubles[count],
@@ -1363,7 +1367,7 @@ module tb_fbuf;
              ));
       end
     end
-    if (scrub_reports - reports_before != singles.size() + 2 * doubles.size()) begin
+    if (scrub_reports - reports_before != singles.size() + doubles.size()) begin
       fail($sformatf("%0d scrub reports", scrub_reports - reports_before));
     end
     $display("MEASURE scrub hold: %0d single-bit and %0d double-bit faults in %0d stored flits",
@@ -1432,7 +1436,7 @@ module tb_fbuf;
     end
   endtask
 
-  // One double-bit fault in a stored flit behind a held link is reported at every pass, and with
+  // One double-bit fault in a stored flit behind a held link is visited at every pass, and with
   // only free entries around it a pass takes exactly BUF_FLITS x SCRUB_INTERVAL cycles.
   task automatic run_scrub_rate();
     localparam int Interval = 5;
@@ -1461,7 +1465,7 @@ module tb_fbuf;
     for (int guard = 0; scrub_rate_cycles.size() < Reports; guard++) begin
       if (guard == (Reports + 1) * BUF_FLITS * Interval) begin
         fail($sformatf(
-             "%0d of %0d scrub reports of address %0d",
+             "%0d of %0d scrub visits of address %0d",
              scrub_rate_cycles.size(),
              Reports,
              scrub_rate_addr
@@ -1490,6 +1494,97 @@ module tb_fbuf;
     read_percent = 100;
     pop_percent  = 100;
     repeat (4 * MAX_PKT_LEN) step();
+  endtask
+
+  // A double-bit fault left in a stored flit over three passes gives one report. Once the flit is
+  // read and its address is written again, a fault in the new flit is reported again.
+  task automatic run_scrub_once();
+    localparam int Interval = 2;
+    localparam int Passes = 3;
+    int flit;
+    int index;
+    int reports_before;
+    int visits;
+    addr_t addr;
+    set_phase(PHASE_SCRIPT);
+    fixed_flow   = 1 % NUM_FLOWS;
+    fixed_length = 1;
+    pop_percent  = 0;
+    write_budget = 1;
+    write_all();
+    repeat (8) step();
+
+    flit = flit_data.size() - 1;
+    addr = flit_addr[flit];
+    flit_double_error[flit] = 1'b1;
+    index = pick(0, NUM_WORDS - 1);
+    flip(addr, ram_bit(index, 5));
+    flip(addr, ram_bit(index, WORD_W + 1));
+    scrub_visits[addr] = 0;
+    scrub_double_reports[addr] = 0;
+    reports_before = scrub_reports;
+    cfg.scrub_interval = LIMIT_W'(Interval);
+    for (int guard = 0; scrub_visits[addr] < Passes; guard++) begin
+      if (guard == (Passes + 1) * BUF_FLITS * Interval) begin
+        fail($sformatf("%0d of %0d scrub visits of address %0d", scrub_visits[addr], Passes, addr));
+        break;
+      end
+      step();
+    end
+    cfg.scrub_interval = '0;
+    repeat (6) step();
+    if (scrub_double_reports[addr] != 1 || scrub_reports - reports_before != 1) begin
+      fail($sformatf(
+           "double-bit fault at address %0d: %0d reports in %0d passes, %0d reports in all",
+           addr,
+           scrub_double_reports[addr],
+           scrub_visits[addr],
+           scrub_reports - reports_before
+           ));
+    end
+    $display("MEASURE scrub reports of one double-bit fault in %0d passes: %0d",
+             scrub_visits[addr], scrub_double_reports[addr]);
+
+    // read the flit, then write flits with the link held until one lands at the address
+    read_percent = 100;
+    pop_percent  = 100;
+    for (int guard = 0; guard < 4 * MAX_PKT_LEN && !flit_read[flit]; guard++) step();
+    repeat (6) step();
+    read_percent = 0;
+    pop_percent  = 0;
+    for (int count = 0; count < BUF_FLITS - MAX_PKT_LEN && addr_flit[addr] < 0; count++) begin
+      write_budget = 1;
+      write_all();
+    end
+    repeat (2) step();
+    if (addr_flit[addr] < 0) begin
+      fail($sformatf("no flit written at address %0d again", addr));
+    end else begin
+      flit = addr_flit[addr];
+      flit_double_error[flit] = 1'b1;
+      flip(addr, ram_bit(index, 7));
+      flip(addr, ram_bit(index, WORD_W + 3));
+      visits = scrub_visits[addr];
+      cfg.scrub_interval = LIMIT_W'(Interval);
+      for (int guard = 0; scrub_visits[addr] < visits + 2; guard++) begin
+        if (guard == 3 * BUF_FLITS * Interval) begin
+          fail($sformatf("no scrub visits of address %0d after the rewrite", addr));
+          break;
+        end
+        step();
+      end
+      cfg.scrub_interval = '0;
+      repeat (6) step();
+      if (scrub_double_reports[addr] != 2) begin
+        fail($sformatf(
+             "rewritten address %0d: %0d double-bit reports, expected 2", addr,
+             scrub_double_reports[addr]
+             ));
+      end
+    end
+    read_percent = 100;
+    pop_percent  = 100;
+    repeat (BUF_FLITS + 4 * MAX_PKT_LEN) step();
   endtask
 
   // Flow 0 holds two packets and both are popped. A third is appended alone, and a fourth is
@@ -1635,6 +1730,7 @@ module tb_fbuf;
     write_on_ecc_end = 1'b0;
     foreach (addr_flit[addr]) begin
       addr_flit[addr] = -1;
+      scrub_reported_flit[addr] = -1;
     end
     errors = 0;
     cycles = 0;
@@ -1663,6 +1759,7 @@ module tb_fbuf;
         run_scrub_hold();
         run_scrub_drop();
         run_scrub_rate();
+        run_scrub_once();
       end
       "fbuf_review": begin
         run_queue_refill();
