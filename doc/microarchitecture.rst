@@ -67,12 +67,22 @@ count less the flits accepted but not yet written. Only one packet is open at a 
 admitted only with ``MAX_PKT_LEN`` entries free, so the open packet always completes.
 
 A missing tail is repaired by writing an extra stomp flit before the new head, which waits in the
-skid register in the same way. Per-flow flit counts are flop arrays,
-updated by the packet length when a tail is written and when a tail is read. ``xbar_xoff`` is a
-register compared against the cap for the flows whose counts change, and a sweep of one flow per
-cycle applies a new cap to every flow. The xoff discard rule needs, for the presented head, whether
-its flow's xoff was high in each of the last ``XOFF_LAG`` cycles before the head was first
-presented.
+skid register in the same way. The xoff discard rule needs, for the presented head, whether its
+flow's xoff was high in each of the last ``XOFF_LAG`` cycles before the head was first presented.
+
+Each flow has an entry (``flow_hold_t``) holding its flit count and its cap side by side. The count
+is updated by the packet length when a tail is written, when a tail is read and when the drain
+ends. Each of these three update ports reads the whole entry, so the cap comes out of the same
+multiplexer as the count, and ``xbar_xoff`` of the updated flow is registered from the new count
+and that cap. A fourth read port serves the registers. In the cycle after a cap write it reads
+the written flow again and registers its ``xbar_xoff`` from the stored count and the new cap, and
+in every other cycle it returns the cap addressed by an APB read. A count update of that flow in
+the same cycle is written last and reads the same cap. ``xbar_xoff[f]`` therefore equals
+count >= cap for every flow except a flow in the cycle of its check.
+
+The entries are flops in banks of at most 4,096 bits (11,264 bits at full size). A RAM macro
+cannot serve them, because four reads must return in the cycle of the update and three counts and
+one cap can be written in the same cycle.
 
 Buffer
 ------
@@ -159,6 +169,12 @@ cycle when the address is not stale. The scrub then moves to the next address.
 The scrub report is held in a register and goes out in the first cycle in which the read path has
 no ECC report, because ``fbuf_events`` carries one ``ecc_corrected`` bit per cycle. No new visit
 starts while a report waits. The report carries flow 0, since no flow is stored per address.
+
+A double-bit report sets the address's bit in a 1,024-bit mark vector, and a marked address is
+still read at every pass but not reported. An intake write clears the mark of its address one cycle
+late, from registered copies of the write valid and address, which keeps the 1,024-way decode off
+the allocator's path. No check of that address can fall in between, because the scrub does not
+read a bank in the cycle it is written.
 
 If the ended packet is still open at the buffer, the buffer aborts it at intake in the cycle of the
 end (``fbuf_ing_abort_valid``). The ingress reports the flits stored so far as a stored packet, a
@@ -277,7 +293,10 @@ starts again. Cycles without read permission (no credit, a full window or a repl
 counted. The timeout is counted (``stall_timeout``) and logged (type 9, the packet's flow and length)
 when the buffer's packet end with ``added`` set arrives, and that report enters the log after the
 buffer's own. The registers answer APB4 with one wait state and count 20 events in 32-bit
-counters.
+counters. The address, the range of the value and ``pstrb`` are checked in the setup cycle, so a
+byte write is refused like a value out of range. A CAP write reaches the ingress as a one-cycle
+request in the cycle in which ``pready`` is high, and a CAP read takes the flow from ``paddr``
+straight into the ingress's register port in the first access cycle.
 
 STATUS.FATAL_LINK is the egress's fatal flag, set in the cycle after the NAK limit is exceeded and
 held until reset. IRQ_STATUS.FATAL is set when either fatal status bit rises. QUARANTINE_FLOW reads
