@@ -166,10 +166,6 @@ module ro_csr
   logic quantum_write_valid_q;
   flow_t quantum_write_flow_q;
   quantum_t quantum_write_value_q;
-  logic cap_write_en;
-  logic cap_write_valid_q;
-  flow_t cap_write_flow_q;
-  count_t cap_write_value_q;
 
   // address decode
   assign counter_slot = paddr[2+:COUNTER_SLOT_W];
@@ -239,9 +235,7 @@ module ro_csr
       default:                write_error = 1'b0;
     endcase
     // byte writes are refused at every address
-    if (pstrb != 4'b1111) begin
-      write_error = 1'b1;
-    end
+    if (pstrb != 4'b1111) write_error = 1'b1;
   end
 
   // APB holds paddr and pwdata from the setup phase, so the access phase decides from flops
@@ -417,12 +411,17 @@ module ro_csr
     end
   end
 
-  assign pready = pready_q;
+  assign pready  = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata = prdata_q;
+  assign prdata  = prdata_q;
 
   // requests to the guard, the scheduler and the ingress, applied at the edge that completes the
   // transfer
+  logic   cap_write_en;
+  logic   cap_write_valid_q;
+  flow_t  cap_write_flow_q;
+  count_t cap_write_value_q;
+
   assign quantum_write_en = write_en && sel_q == SEL_QUANTUM;
   assign cap_write_en = write_en && sel_q == SEL_CAP;
   assign release_en = write_en && sel_q == SEL_QUARANTINE_RELEASE;

@@ -43,16 +43,16 @@ module ro_ingress_checker
     input flow_t cap_check_flow
 );
 
-  len_t packet_limit_q;
-  len_t packet_limit;
-  logic xoff_mismatch;
-  logic cap_overflow;
-  logic count_overflow;
+  len_t   packet_limit_q;
+  len_t   packet_limit;
+  logic   xoff_mismatch;
+  logic   cap_overflow;
+  logic   count_overflow;
   count_t end_taken;
   count_t drain_taken;
   count_t end_available;
   count_t drain_available;
-  flow_t open_flow_q;
+  flow_t  open_flow_q;
 
   // largest length limit seen while the packet was open, because the limit may be rewritten
   assign packet_limit = (cfg.max_pkt_len > packet_limit_q) ? cfg.max_pkt_len : packet_limit_q;

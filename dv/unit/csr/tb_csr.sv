@@ -842,7 +842,7 @@ module tb_csr;
           end
         end
         1: begin
-          flow = $urandom_range(0, NUM_FLOWS - 1);
+          flow  = $urandom_range(0, NUM_FLOWS - 1);
           pstrb = ($urandom_range(0, 3) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
           apb_transfer(cap_addr(flow), write, data, '0, read_data, error);
           if (write) begin

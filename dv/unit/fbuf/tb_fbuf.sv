@@ -1577,7 +1577,8 @@ module tb_fbuf;
       repeat (6) step();
       if (scrub_double_reports[addr] != 2) begin
         fail($sformatf(
-             "rewritten address %0d: %0d double-bit reports, expected 2", addr,
+             "rewritten address %0d: %0d double-bit reports, expected 2",
+             addr,
              scrub_double_reports[addr]
              ));
       end

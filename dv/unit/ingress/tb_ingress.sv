@@ -404,7 +404,7 @@ module tb_ingress;
 
   // every flow, at the register pace of one write in three cycles
   task automatic set_caps(input int value);
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       write_cap(flow_t'(flow), value);
       @(negedge clk);
     end
@@ -796,7 +796,7 @@ module tb_ingress;
     fbuf_pkt_end_s3 = '{flow : packet.flow, len: packet.len, default: 1'b0};
     free_release = count_t'(packet.len);
     csr_ing_cap_write_valid = 1'b1;
-    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_flow = flow;
     csr_ing_cap_write_value = '0;
     @(negedge clk);
     fbuf_pkt_end_valid_s3 = 1'b0;
@@ -825,7 +825,7 @@ module tb_ingress;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     csr_ing_cap_write_valid = 1'b1;
-    csr_ing_cap_write_flow  = flow;
+    csr_ing_cap_write_flow = flow;
     csr_ing_cap_write_value = '0;
     @(negedge clk);
     csr_ing_cap_write_valid = 1'b0;
