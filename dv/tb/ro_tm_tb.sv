@@ -3524,6 +3524,7 @@ module ro_tm_tb;
     else note_cap_write(flow, 0);
     check_cap_edge(flow, 1'b0, 1'b1);
     if (!others_xoff_low(flow, flow)) tb_error("a cap of one flow raised another xoff");
+    reg_check(cap_addr(flow), 0, "CAP");
 
     // heads sent against it are discarded until the cap is raised
     xbar_obey_xoff = 1'b0;
