@@ -22,8 +22,8 @@ The testbench also checks the link on its own, independently of the reference mo
   stored and a credit and a replay slot have been free for 5 cycles, unless a replay may run;
 * each flow's packets arrive at the receiver in order with the data, length, head, tail and
   stomp marks that its crossbar transfers call for;
-* ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits within the timing
-  of the specification;
+* ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits and its own cap
+  within the timing of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
   the two cycles after it;
 * the counters read at the end of each test equal the events that the testbench counted.
@@ -72,11 +72,12 @@ Tests
      - a head at an idle port leaves within 6 cycles, measured
      - passes (6 cycles)
    * - ``random``
-     - up to 64 flows, lengths 1 to L, gaps, credit stalls, lost and damaged ACKs, quantum and
-       cap writes during traffic, invalid quanta
+     - up to 64 flows, lengths 1 to L, gaps, credit stalls, lost and damaged ACKs, one cap
+       written to every flow of the load, quantum writes during traffic, invalid quanta
      - passes
    * - ``random_errors``
-     - the random load with long credit stalls, a small cap, a lowered ``MAX_PKT_LEN``, parity
+     - the random load with long credit stalls, a small cap on every flow of the load, a lowered
+       ``MAX_PKT_LEN``, parity
        errors, head-less runs and a crossbar that ignores xoff at times
      - passes
    * - ``credit_zero``
@@ -113,6 +114,44 @@ Tests
    * - ``xoff_held``
      - a head held by backpressure while its flow's xoff rises is not discarded
      - passes
+   * - ``cap_pair``
+     - caps of 16 and 512 (2 and 8 at the proof size) on two flows under one load with the link
+       held until the crossbar stops, three rounds: each flow's xoff against its count and cap,
+       the most each flow holds within its cap plus (``XOFF_LAG`` + 4) x ``MAX_PKT_LEN``, both
+       xoffs seen high, no other xoff, nothing discarded
+     - passes (at most 63 and 559 flits held at the full size, 8 and 14 at the proof size)
+   * - ``cap_random``
+     - up to 8 flows under random load while caps of those flows are rewritten every 2 to 40
+       cycles (0, up to L, up to ``BUF_FLITS``, and out of range), with a crossbar that ignores
+       xoff at times: xoff of every flow against the model in every cycle
+     - passes (13 to 27 heads discarded for xoff)
+   * - ``cap_lower``
+     - a cap lowered below the count of a flow with two stored packets and one open: xoff low in
+       w+1 and high in w+2, the open packet completes, the next head waits, every packet leaves
+     - passes
+   * - ``cap_raise``
+     - a head sent against a high xoff is discarded, a waiting head is held back, the cap raised
+       above the count: xoff high in w+1 and low in w+2, the waiting head is taken
+     - passes
+   * - ``cap_after_reset``
+     - a cap of 0 written by an access that completes in the first cycle allowed after reset:
+       xoff low in w+1 and high in w+2, no other xoff, a head sent against it is discarded, the
+       cap raised again
+     - fails, known issue: the write gets ``pready`` without ``pslverr`` and has no effect,
+       and a CTRL write at that time is lost as well
+   * - ``cap_range``
+     - cap writes above ``BUF_FLITS`` or with upper bits set (values that would read as 0 or 1
+       if truncated among them) get ``pslverr``, and the cap and xoff stay as they were
+     - passes
+   * - ``strobes``
+     - writes with ``pstrb`` other than 4'b1111 to a QUANTUM and a CAP entry, CTRL,
+       MAX_PKT_LEN, ID, an unmapped address, IRQ_STATUS, ERRLOG_POP, ERRLOG_CTRL and two
+       counters: ``pslverr`` and no effect
+     - passes
+   * - ``strobe_release``
+     - a flow held after a double-bit error with CTRL.QUARANTINE_HOLD set stays held through
+       QUARANTINE_RELEASE writes with ``pstrb`` 4'b0001 and 4'b0111, then a full write releases it
+     - passes
    * - ``parity``
      - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
      - passes
@@ -130,8 +169,9 @@ Tests
      - passes
    * - ``registers``
      - reset values, read and write, read-only writes, out-of-range and unmapped or unaligned
-       accesses, counter clear, error log overflow and pop, irq and W1C, cap 0, a release of a
-       flow that is not held and of a flow number out of range
+       accesses (the former FLOW_CAP address and the addresses past the CAP window included),
+       counter clear, error log overflow and pop, irq and W1C, a cap of 0 on every flow and the
+       caps raised again, a release of a flow that is not held and of a flow number out of range
      - passes
    * - ``reset_traffic``
      - resets in mid-traffic of 1 to 5 cycles, then traffic again
@@ -224,6 +264,11 @@ Tests
        find no error left, nothing lost
      - passes (13 to 16 of 16 faults corrected before the packets leave, 5 to 8 of 8 at the
        proof size, none found again by the reads)
+   * - ``scrub_double``
+     - ``SCRUB_INTERVAL`` at 2 and one double-bit fault in a full buffer behind a held link: one
+       count and one log entry (type 6, flow 0, the address) over three passes, then the read
+       ends the packet and logs the error again with its flow, ``ecc_uncorrectable`` 2
+     - passes (one report over three passes at both sizes)
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
@@ -440,8 +485,14 @@ stored flit. When no packet ends early by the time the buffer has drained, the f
 have landed in a free entry and the test tries again, up to six times. The scrub is switched off
 in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
+``scrub_double`` keeps the scrub on and reads the result from the counter instead. When a pass
+after the fault adds no count, the entry was free and another one is damaged, up to eight
+times. The specification does not give the order of banks in the logged address, so the test
+accepts the bank as the high or as the low address bits.
+
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
-``scrub``, ``recovery`` and the ``ecc_double`` tests) it is told so, and then accepts an early end
+``scrub``, ``scrub_double``, ``strobe_release``, ``recovery`` and the ``ecc_double`` tests) it is
+told so, and then accepts an early end
 that no port event explains. The testbench also checks early ends itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit

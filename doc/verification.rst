@@ -88,13 +88,14 @@ possible.
    * - Latency
      - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``
-     - high whenever the flow surely holds its cap, low whenever it surely does not, outside
-       the ``NUM_FLOWS`` + 4 cycles after a ``FLOW_CAP`` write
+     - high whenever the flow surely holds its own cap, low whenever it surely does not, with a
+       cap written in cycle w used from cycle w+2 on and the one before it up to w+1
    * - Reset
      - outputs low during reset and the two cycles after it, and all state dropped
    * - Registers
      - read values, ``pslverr``, counters and the predicted IRQ_STATUS bits
-       (INGRESS, STALL, LINK, FATAL), ``irq`` when those bits decide it
+       (INGRESS, STALL, LINK, FATAL), ``irq`` when those bits decide it, and ``pslverr`` with no
+       effect for every write whose ``pstrb`` is not 4'b1111
    * - Drain
      - that every accepted packet has left on the link when the run ends
 
@@ -175,6 +176,12 @@ write.
 
 Every double-bit end counts in ``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
 because a fault on a flit that already ends its packet shows nothing on the link.
+
+The testbench tells the model of every double-bit fault that it places in the buffer RAM. Each
+fault can add at most two counts: one scrub report, which is not repeated until the word is
+written again, and one report by the read of the flit. Once a fault has been placed,
+``ecc_uncorrectable`` may therefore exceed the ends seen by at most twice the number of faults.
+A reset clears that number, because the damaged entries are then free.
 
 Measurements
 ------------

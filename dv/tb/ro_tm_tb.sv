@@ -3444,6 +3444,46 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // caps of the loaded flows rewritten during traffic, now and then out of range or 0
+  task automatic cap_writer(int first, int flows);
+    while (!writer_stop) begin
+      int flow = first + random_range(0, flows - 1);
+      wait_cycles(random_range(2, 40));
+      if (chance(10)) reg_write(cap_addr(flow), word(BUF_FLITS + random_range(1, 8)), 1'b1);
+      else if (chance(15)) set_cap(flow, 0);
+      else set_cap(flow, random_range(1, chance(50) ? MAX_PKT_LEN : BUF_FLITS));
+    end
+  endtask
+
+  task automatic test_cap_random();
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS : 8;
+    int first = random_range(0, NUM_FLOWS - flows);
+    int packets = (NUM_FLOWS < 64) ? 300 : 400;
+    xbar_gap_percent = random_range(0, 20);
+    rx_credit_delay = random_range(1, 20);
+    rx_stall_permille = random_range(0, 8);
+    writer_stop = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < packets; i++) begin
+          if (i % 40 == 0) xbar_obey_xoff = chance(70);
+          send(first + random_range(0, flows - 1), random_length());
+          if (xbar_pending.size() > 32) wait_pending(16);
+        end
+        writer_stop = 1'b1;
+      end
+      cap_writer(first, flows);
+    join
+    xbar_obey_xoff = 1'b1;
+    set_caps(first, flows, BUF_FLITS);
+    wait_crossbar_idle();
+    rx_stall_permille = 0;
+    wait_drain();
+    wait_link_settled();
+    $display("MEASURE cap_random heads discarded for xoff: %0d", expected_count[CntDiscardXoff]);
+    check_counters();
+  endtask
+
   // a cap lowered below the count with stored packets and an open one, none of them lost
   task automatic test_cap_lower();
     int flow = 1;
@@ -4022,6 +4062,10 @@ module ro_tm_tb;
       "cap_pair": begin
         cycle_limit = 200_000;
         test_cap_pair();
+      end
+      "cap_random": begin
+        cycle_limit = 400_000;
+        test_cap_random();
       end
       "cap_lower": begin
         cycle_limit = 20_000;
