@@ -77,8 +77,7 @@ Tests
      - passes
    * - ``random_errors``
      - the random load with long credit stalls, a small cap on every flow of the load, a lowered
-       ``MAX_PKT_LEN``, parity
-       errors, head-less runs and a crossbar that ignores xoff at times
+       ``MAX_PKT_LEN``, parity errors, head-less runs and a crossbar that ignores xoff at times
      - passes
    * - ``credit_zero``
      - a packet that brings C to exactly 0 moves the flow to the next round, one flit less keeps
@@ -492,8 +491,7 @@ accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``scrub_double``, ``strobe_release``, ``recovery`` and the ``ecc_double`` tests) it is
-told so, and then accepts an early end
-that no port event explains. The testbench also checks early ends itself and accepts them only where
+told so, and then accepts an early end that no port event explains. The testbench also checks early ends itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1
