@@ -3692,7 +3692,8 @@ module ro_tm_tb;
     reg_write(RegCtrl, 1);
     rx_credit_delay = 1;
     rx_ack_interval = 1;
-    for (int attempt = 0; attempt < 4 && flow == NoPacket; attempt++) begin
+    // a fault on the stored tail or on the flit before it holds nothing, so it is tried again
+    for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
       int seen = ecc_ends_seen;
       ecc_double_hit(1, flows, 6, "");
       if (ecc_ends_seen == seen) return;
