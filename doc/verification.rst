@@ -146,11 +146,13 @@ The model tells the causes apart as follows.
 The testbench switches fault injection on with ``set_fault_injection(1)`` in tests that damage
 the buffer RAM. Without it an unexplained end is an error. A double-bit error on flit k ends the
 packet with flit k or k+1, and the data tells which: flit k may leave with damaged data (and
-``stomp`` set), which is accepted only when the next flit ends the packet. When neither flit is
-damaged the model keeps two scheduler states, with the fresh quantum in the cycle of the last
-read or in the cycle after it, and the next link heads decide. An unexpected ``stomp`` on the
-stored tail is either an error on the tail, which keeps the charge, or an error on the flit before
-it, for which the interface gives a fresh quantum. Both states are kept there as well.
+``stomp`` set), which is accepted only when the next flit ends the packet. The fresh quantum is
+applied two cycles after the read of the damaged flit, which is two cycles after the read of the
+last flit when that flit is damaged or is the head, and one cycle after it when the flit before
+it is damaged. When neither flit is damaged the model keeps both scheduler states and the next
+link heads decide. An unexpected ``stomp`` on the stored tail keeps the charge, whether the error
+lies in the tail or in the flit before it, because the tail was read before the end reached the
+scheduler.
 
 The watchdog flit is accepted from ``STALL_LIMIT`` cycles after the previous flit of the packet.
 It is required once the model has seen the packet wait for its next flit with a credit, a window

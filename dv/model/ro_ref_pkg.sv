@@ -113,7 +113,6 @@ package ro_ref_pkg;
     END_CHARGE,
     END_FRESH,
     END_FRESH_LATE,
-    END_CHARGE_OR_FRESH,
     END_FRESH_NOW_OR_NEXT
   } end_kind_e;
 
@@ -265,7 +264,6 @@ package ro_ref_pkg;
     int release_due[int];
     int last_release;
     ro_ref_packet late_end[int];
-    bit charge_override;
     bit skip_end;
     bit activated;
     bit requeued;
@@ -293,7 +291,6 @@ package ro_ref_pkg;
       held_since.delete();
       release_due.delete();
       late_end.delete();
-      charge_override = 0;
       skip_end = 0;
       last_release = NEVER;
       activated = 0;
@@ -1621,7 +1618,7 @@ package ro_ref_pkg;
              packet.describe()
              ));
       end
-      if (link_tail(expected)) kind = self_damaged ? END_CHARGE : END_CHARGE_OR_FRESH;
+      if (link_tail(expected)) kind = END_CHARGE;
       else if (self_damaged || last == 0) kind = END_FRESH_LATE;
       else if (before_damaged) kind = END_FRESH;
       else kind = END_FRESH_NOW_OR_NEXT;
@@ -1808,7 +1805,9 @@ package ro_ref_pkg;
       bit early = packet.added_end || packet.link_end >= 0;
       if (seen_tail && !early && packet.sent != packet.flits.size())
         fail($sformatf("tail after %0d flits of %s", packet.sent, packet.describe()));
-      if (kind == END_FRESH_LATE) read_cycle++;
+      // the scheduler sees a double-bit end two cycles after the read of the damaged flit
+      if (kind inside {END_FRESH, END_FRESH_NOW_OR_NEXT}) read_cycle += 1;
+      else if (kind == END_FRESH_LATE) read_cycle += 2;
       if (read_cycle < sched_next) read_cycle = sched_next;
       charges[read_cycle] = packet;
       charge_flits[read_cycle] = packet.sent;
@@ -2172,16 +2171,11 @@ package ro_ref_pkg;
         end
 
         // an end that the link leaves open between two outcomes
-        if (charged != null && kind inside {END_CHARGE_OR_FRESH, END_FRESH_NOW_OR_NEXT}) begin
+        if (charged != null && kind == END_FRESH_NOW_OR_NEXT) begin
           ro_ref_sched twin = sched.copy();
-          if (kind == END_CHARGE_OR_FRESH) begin
-            twin.origin = $sformatf("fresh quantum for flow %0d at %0d", charged.flow, cycle);
-            twin.charge_override = 1;
-          end else begin
-            twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
-            twin.late_end[cycle+1] = charged;
-            twin.skip_end = 1;
-          end
+          twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
+          twin.late_end[cycle+1] = charged;
+          twin.skip_end = 1;
           added.push_back(twin);
           branch_splits++;
         end
@@ -2197,10 +2191,6 @@ package ro_ref_pkg;
         ro_ref_packet ending = charged;
         bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
 
-        if (sched.charge_override) begin
-          fresh = 1;
-          sched.charge_override = 0;
-        end
         if (sched.skip_end) begin
           ending = null;
           sched.skip_end = 0;
