@@ -26,7 +26,9 @@ The testbench also checks the link on its own, independently of the reference mo
   of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
   the two cycles after it;
-* the counters read at the end of each test equal the events that the testbench counted.
+* the counters read at the end of each test equal the events that the testbench counted. An
+  over-length flit that arrives within 8 cycles before its packet ends early on the link may
+  be discarded at intake instead, so ``overlength`` may read lower by one for each such packet.
 
 Running
 -------

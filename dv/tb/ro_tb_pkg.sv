@@ -127,6 +127,7 @@ package ro_tb_pkg;
     bit complete;
     // a parity error leaves the flits from here on open: stomp may be set and the packet may end early
     int loose_from = -1;
+    longint overlength_cycle = -1;
   endclass
 
 endpackage

@@ -155,6 +155,8 @@ module ro_tm_tb;
   int link_index;
   longint expected_count[NUM_COUNTERS];
   bit count_known[NUM_COUNTERS];
+  // a counter may read up to this many below its expected value
+  longint count_slack[NUM_COUNTERS];
   int order_flow[$];
   int order_length[$];
   longint order_cycle[$];
@@ -365,6 +367,7 @@ module ro_tm_tb;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       expected_count[i] = 0;
       count_known[i] = 1'b1;
+      count_slack[i] = 0;
     end
     max_pkt_len_setting = MAX_PKT_LEN;
     flow_cap_setting = FLOW_CAP_RESET;
@@ -640,6 +643,9 @@ module ro_tm_tb;
       count_known[CntFlitIn] = 1'b0;
       count_known[CntPktIn]  = 1'b0;
     end
+    // an over-length flit that came after the read of the end is discarded, not counted
+    if (link_expect.overlength_cycle >= 0 && link_expect.overlength_cycle + IntakeCutWindow > cycle)
+      count_slack[CntOverlength]++;
     if (intake_expect != link_expect || !intake_open || intake_drop) return;
     ends_while_arriving++;
     intake_drop   = 1'b1;
@@ -1127,6 +1133,7 @@ module ro_tm_tb;
       note_stored(intake_expect.flow, intake_expect.data.size());
     end else if (intake_length >= max_pkt_len_setting) begin
       expected_count[CntOverlength]++;
+      intake_expect.overlength_cycle = cycle;
       expected_count[CntPktIn]++;
       intake_expect.stomp[intake_expect.stomp.size()-1] = 1'b1;
       intake_expect.complete = 1'b1;
@@ -1471,7 +1478,8 @@ module ro_tm_tb;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (!count_known[i]) continue;
       reg_read(counter_addr(i), value);
-      if (value !== 32'(unsigned'(expected_count[i])))
+      if (value > 32'(unsigned'(expected_count[i])) ||
+          longint'(value) < expected_count[i] - count_slack[i] || $isunknown(value))
         tb_error($sformatf("COUNTER[%0d] is %0d, expected %0d", i, value, expected_count[i]));
     end
   endtask
