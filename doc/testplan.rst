@@ -185,6 +185,14 @@ Tests
      - the random load with damaged link flits (1 to 8 per 1,000), lost and damaged acknowledges
        and the ACK repeat on or off
      - passes
+   * - ``held_write``
+     - behind a link without credits, 1-flit packets of one flow alternate with 3-flit packets of
+       another until heads are refused, with every other flow's EC rounds ahead. The first flow is
+       then read alone while the other flows send short packets and credits return in 30 % of the
+       cycles. At least 8 heads of at least 2 flows must arrive behind held writes, and the model
+       checks the order of every arrival. Full size only: at the proof size a head needs as many
+       free entries as one bank holds, and this stimulus holds no write back there
+     - passes (8 to 10 heads of 5 or 6 flows over seeds 1 to 6)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,

@@ -13,8 +13,11 @@ and in Verilator, and uses plain classes, queues and associative arrays.
 
 Intake is modeled flit by flit. The model rebuilds packets from the crossbar transfers and
 applies the parity, head-less, missing-tail, over-length and xoff discard rules. Each accepted
-packet carries the expected link content of every flit and arrives at the scheduler two cycles
-after its head was transferred.
+packet carries the expected link content of every flit. Its head transferred in cycle t arrives
+at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between t and a in which
+``xbar_ready`` is low while a packet is open, other than the cycle after a missing tail. Each such
+cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
+before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
 
 The scheduler is EBRR as the specification states it, with the four steps of a scheduler cycle
 applied in order. The new-round step leaves RC unchanged while a packet is in service, as
@@ -84,7 +87,9 @@ possible.
    * - ``xbar_ready``
      - high while a stored packet has been open for 2 cycles, except for up to ``BANK_DEPTH`` + 2
        cycles in a row with at most ``BANK_DEPTH`` + 2 entries free, and high while at least
-       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier
+       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier.
+       A low run that starts after a transfer may be a held write and is exempt from the second
+       rule for up to ``BANK_DEPTH`` + 2 cycles while at most ``BANK_DEPTH`` + 2 entries are free
    * - Latency
      - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``

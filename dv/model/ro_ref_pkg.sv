@@ -198,6 +198,8 @@ package ro_ref_pkg;
     int flow;
     int head_cycle;
     int arrival_cycle;
+    bit placed;
+    bit admitted;
     int link_head_cycle;
     bit complete;
     bit started;
@@ -214,6 +216,8 @@ package ro_ref_pkg;
       flow = packet_flow;
       head_cycle = transfer_cycle;
       arrival_cycle = transfer_cycle + 2;
+      this.placed = 0;
+      this.admitted = 0;
       this.link_head_cycle = -1;
       this.complete = 0;
       this.started = 0;
@@ -549,6 +553,8 @@ package ro_ref_pkg;
     int reset_cycle;
     int repair_cycle;
     int ready_low_run;
+    bit low_after_transfer;
+    int last_transfer;
 
     // crossbar
     bit previous_valid;
@@ -565,6 +571,10 @@ package ro_ref_pkg;
     // packets
     ro_ref_packet waiting[NUM_FLOWS][$];
     ro_ref_packet arrivals[int];
+    ro_ref_packet placing[$];
+    int held_writes;
+    int delayed_heads;
+    bit delayed_flows[int];
     ro_ref_packet pending_nospace[$];
     int nospace_used[$];
     int stored_total;
@@ -709,6 +719,8 @@ package ro_ref_pkg;
       now = 0;
       repair_cycle = -10;
       ready_low_run = 0;
+      low_after_transfer = 0;
+      last_transfer = NEVER;
       errors = 0;
       warnings = 0;
       resets = 0;
@@ -723,6 +735,8 @@ package ro_ref_pkg;
       lost_packets = 0;
       discarded_packets = 0;
       uncertain_admissions = 0;
+      held_writes = 0;
+      delayed_heads = 0;
       branch_splits = 0;
       latency_worst = -1;
       latency_samples = 0;
@@ -793,6 +807,7 @@ package ro_ref_pkg;
         quantum_writes[f].delete();
       end
       arrivals.delete();
+      placing.delete();
       pending_nospace.delete();
       nospace_used.delete();
       stored_total = 0;
@@ -913,6 +928,7 @@ package ro_ref_pkg;
       util_counted = utilization_cycle();
       if (s.xbar_valid && !s.xbar_ready) last_ready_low = now;
       check_ready(s);
+      place_arrivals(s);
       if (s.apb_done) observe_apb(s);
       if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
       check_link(s);
@@ -1000,6 +1016,7 @@ package ro_ref_pkg;
       stored.cut = 0;
       stored.ends = 0;
       stored.xfer_cycle = now;
+      last_transfer = now;
 
       if (flit.head) begin
         headless_run = 0;
@@ -1040,6 +1057,7 @@ package ro_ref_pkg;
         end
 
         open_packet = new(next_id++, flow, now);
+        placing.push_back(open_packet);
         if (added_tail) begin
           open_packet.uncertain = 1;
           pending_nospace.push_back(open_packet);
@@ -1082,7 +1100,8 @@ package ro_ref_pkg;
       accepted_packets++;
       outstanding_packets++;
       waiting[packet.flow].push_back(packet);
-      arrivals[packet.arrival_cycle] = packet;
+      packet.admitted = 1;
+      if (packet.placed) arrivals[packet.arrival_cycle] = packet;
       if (outstanding_packets == 1 && credit_view(
               packet.head_cycle
           ) > 0 && window_view(
@@ -1124,11 +1143,43 @@ package ro_ref_pkg;
       end
     endfunction
 
+    // A head reaches the scheduler 2 cycles after its transfer, one cycle later for every cycle
+    // with a held write before that. xbar_ready low while a packet is open shows a held write,
+    // except in the cycle after a missing tail, where the added flit is written.
+    function void place_arrivals(tm_sample_t s);
+      bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
+      ro_ref_packet kept[$];
+      if (held) held_writes++;
+      foreach (placing[k]) begin
+        ro_ref_packet packet = placing[k];
+        if (held) begin
+          packet.arrival_cycle++;
+          kept.push_back(packet);
+          continue;
+        end
+        if (now < packet.arrival_cycle - 1) begin
+          kept.push_back(packet);
+          continue;
+        end
+        packet.placed = 1;
+        if (packet.arrival_cycle > packet.head_cycle + 2) begin
+          delayed_heads++;
+          delayed_flows[packet.flow] = 1;
+          note(1, $sformatf(
+               "%s reaches the scheduler at %0d behind held writes", packet.describe(),
+               packet.arrival_cycle));
+        end
+        if (packet.admitted) arrivals[packet.arrival_cycle] = packet;
+      end
+      placing = kept;
+    endfunction
+
     // xbar_ready must be high while a stored packet is open, and while the buffer surely has
     // room for a whole packet. Entries count as free only 5 cycles after their read.
     function void check_ready(tm_sample_t s);
       int used;
       ready_low_run = s.xbar_ready ? 0 : ready_low_run + 1;
+      if (ready_low_run == 1) low_after_transfer = last_transfer == now - 1;
       if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
       // the intake writes the added stomp flit in the cycle after the new head
       if (now == repair_cycle + 1) return;
@@ -1146,6 +1197,11 @@ package ro_ref_pkg;
              open_packet.describe(),
              BUF_FLITS - used
              ));
+      // two owed writes keep xbar_ready low whatever the free count, so a held write after a
+      // transfer may do so while its bank holds every free entry
+      if (low_after_transfer && ready_low_run <= BANK_DEPTH + HELD_WRITE_SLACK &&
+          BUF_FLITS - used <= BANK_DEPTH + HELD_WRITE_SLACK)
+        return;
       if (BUF_FLITS - used >= MAX_PKT_LEN + 1)
         fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
     endfunction
@@ -2764,6 +2820,14 @@ package ro_ref_pkg;
       return best * frame();
     endfunction
 
+    function int heads_behind_held_writes();
+      return delayed_heads;
+    endfunction
+
+    function int flows_behind_held_writes();
+      return delayed_flows.num();
+    endfunction
+
     function int latency_max();
       return latency_worst;
     endfunction
@@ -2806,6 +2870,8 @@ package ro_ref_pkg;
                grfb_list.size(), frame());
       $display("ro_ref_model: %0d counter reads compared, %0d skipped, %0d warnings",
                counter_compares, counter_skips, warnings);
+      $display("ro_ref_model: %0d cycles with a held write, %0d heads delayed by them", held_writes,
+               delayed_heads);
       $display(
           "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
           poison_ends, ecc_ends, stall_ends, held_checks);

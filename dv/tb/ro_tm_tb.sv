@@ -45,6 +45,12 @@ module ro_tm_tb;
   localparam int RamBitW = $clog2(RamWordW);
   localparam longint IntakeCutWindow = 8;
   localparam int LongReplayTimeout = 256;
+  localparam int HeldWriteShortFlow = 0;
+  localparam int HeldWriteLongFlow = 1;
+  localparam int HeldWriteRounds = 8;
+  // credits come back in a random 30 % of the cycles, so the reads leave gaps for held writes
+  localparam int HeldWriteCreditHold = 70;
+  localparam int HeldWriteHeads = 8;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -2899,6 +2905,59 @@ module ro_tm_tb;
     end
   endtask
 
+  function automatic bit held_writes_seen();
+    return model.heads_behind_held_writes() >= HeldWriteHeads &&
+        model.flows_behind_held_writes() >= 2;
+  endfunction
+
+  // The stimulus counts on writes rotating over the banks, so that 1-flit packets of one flow
+  // alternating with 3-flit packets of another gather in one bank and in the other three. Every
+  // other flow is first sent a packet longer than its quantum, which leaves its EC some rounds
+  // ahead, and the long flow's packet also uses up the link credits. The buffer is then filled
+  // behind the held link, and the short flow is read alone from its bank while the other flows'
+  // heads arrive and wait in later lists. Once the other banks are full, every free entry is in
+  // the bank being read and writes are held back. The model counts the heads behind them.
+  task automatic test_held_write();
+    int others = (NUM_FLOWS < 8) ? NUM_FLOWS - 2 : 6;
+    int held;
+    reg_write(RegScrubInterval, 0);
+    set_quantum(HeldWriteShortFlow, QUANTUM_MAX);
+    for (int f = 1; f < 2 + others; f++) set_quantum(f, QUANTUM_MIN);
+    rx_credit_delay = 1;
+    xbar_gap_percent = 0;
+    for (int round = 0; round < HeldWriteRounds && !held_writes_seen(); round++) begin
+      for (int i = 0; i < others; i++) send(2 + i, MAX_PKT_LEN);
+      wait_drain();
+      rx_hold = 1'b1;
+      send(HeldWriteLongFlow, LINK_CREDITS);
+      while (expect_outstanding != 0 || link_open) @(posedge clk);
+
+      held = 0;
+      while (held < 20) begin
+        if (xbar_pending.size() < 2) begin
+          send(HeldWriteShortFlow, 1);
+          send(HeldWriteLongFlow, max_length(3));
+        end
+        @(posedge clk);
+        held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
+      end
+      for (int i = 0; i < BANK_DEPTH; i++) send(2 + i % others, random_range(1, max_length(4)));
+      while (!crossbar_idle()) begin
+        rx_hold = chance(HeldWriteCreditHold);
+        @(posedge clk);
+      end
+      rx_hold = 1'b0;
+      wait_drain();
+    end
+    $display("MEASURE held_write %0d heads of %0d flows behind held writes",
+             model.heads_behind_held_writes(), model.flows_behind_held_writes());
+    if (!held_writes_seen())
+      tb_error($sformatf("%0d heads of %0d flows arrived behind a held write, %0d wanted",
+                         model.heads_behind_held_writes(), model.flows_behind_held_writes(),
+                         HeldWriteHeads));
+    check_counters();
+  endtask
+
   task automatic test_ecc_single();
     int flows = (NUM_FLOWS < 16) ? NUM_FLOWS : 16;
     int packets = (NUM_FLOWS < 16) ? 4000 : 500;
@@ -3534,6 +3593,10 @@ module ro_tm_tb;
       "fairness_err": begin
         cycle_limit = 100_000;
         test_fairness_err();
+      end
+      "held_write": begin
+        cycle_limit = 200_000;
+        test_held_write();
       end
       "ecc_single": begin
         cycle_limit = 300_000;
