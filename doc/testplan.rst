@@ -178,6 +178,14 @@ Tests
      - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent,
        ``REPLAY_TIMEOUT`` at 256
      - passes
+   * - ``replay_broken_copy``
+     - two bits flipped in one data word of a stored copy after the flit left, twice under full
+       load, and the flit damaged on the wire so that its NAK replays the copy: the copy leaves as
+       a stomped tail of zero data with the stored ``flow``, ``head`` and ``seq`` and a correct
+       ``crc``, the receiver takes it and drops the packet's head-less rest, the other copies are
+       unchanged, ``ecc_uncorrectable``, ``pkt_sent`` and ``stomp_sent`` count it, ECC_UNCORRECTABLE
+       is set and the error log holds only NAK entries
+     - passes
    * - ``replay_credits``
      - credits withheld during a replay for longer than the replay timeout, no timer replay
      - passes
@@ -441,6 +449,12 @@ written again. The 288-bit word holds the data in bits 255:0, with 64-bit word w
 64w+63:64w, and the check byte of word w in bits 256+8w+7:256+8w. A single-bit fault inverts one
 of the 72 bits of a code word and a double-bit fault two bits of the same code word.
 
+Replay copies are damaged through the same hook of the replay RAM at
+``dut.u_egress.g_data_column[1].u_replay_data``, whose slot is the copy's sequence number modulo
+``REPLAY_DEPTH``. ``replay_broken_copy`` inverts bits 3 and 40 of a slot, two bits of one data
+word. The hook is reached through one function of the testbench (``flip_replay_bit``), so only
+that line follows the instance when the replay store moves.
+
 The testbench cannot see which entry holds which flit, so it picks random entries and reads the
 effect from the link and the counters. An entry is hit at most once per test, because two faults
 in one code word would make a single-bit test uncorrectable. The single-bit faults of
@@ -465,6 +479,5 @@ Not covered
 -----------
 
 Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. A copy with an uncorrectable error in the replay buffer (sent as a stomped
-tail of zero data) is not tested at the top level, and the reference model does not accept such a
-copy yet.
+to the unit testbenches. An uncorrectable error in the stored fields of a replay copy, which sends
+the stomped tail with ``flow`` and ``head`` as read, is tested only in the egress unit test.

@@ -35,10 +35,13 @@ number after the last new flit is new. Any other number must belong to one of th
 entries, take window slots and count toward the fairness bound. Every flit takes a credit and
 counts in ``flit_sent``, ``pkt_sent`` and ``stomp_sent``.
 
-A replayed flit must equal its first transmission in every field. The exception is a copy whose
-``crc`` is the inverse of the first one, which the port sends after an uncorrectable error in its
-replay RAM. The model cannot predict such copies, so it accepts them with the other fields
-unchecked, counts them and reports each one in verbose output.
+A replayed flit must equal its first transmission in every field. The exception is a copy with an
+uncorrectable error in the replay RAM, which the port sends as a stomped tail of zero data. The
+model cannot predict such copies. In a test that damages the replay RAM (``set_replay_faults(1)``)
+it accepts a copy with zero data, ``tail`` and ``stomp`` set, the first transmission's ``seq`` and
+a correct ``crc``, counts it in ``ecc_uncorrectable`` and reports it in verbose output. ``flow``
+and ``head`` are left unchecked there, because an error in the stored fields sends them as read.
+Without that mode such a copy is an error.
 
 Acknowledges are judged by the table of the specification against the flits seen on the link. An
 accepted NAK of s acknowledges the flits before s and must be answered by a copy of s within 6
@@ -78,7 +81,8 @@ possible.
        with no gap or extra flit, zero fields while ``link_valid`` is low, no flit of an open
        packet earlier than 5 cycles after its transfer
    * - Replay
-     - copies equal to their first transmission, the order rule of
+     - copies equal to their first transmission or, with replay faults on, stomped tails of zero
+       data with a correct ``crc``, the order rule of
        the link, every replay start after an accepted NAK or a timer expiry, the first copy
        within 6 cycles of a NAK, the timer expiry, the NAK limit
    * - Credits and window
@@ -180,7 +184,8 @@ A QUARANTINE_FLOW read is compared once the scheduler has reached its cycle, aga
 scheduler state. A flow shows from the second cycle after its end and no longer after a release
 write.
 
-Every double-bit end counts in ``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
+Every double-bit end and every copy sent as a stomped tail counts in ``ecc_uncorrectable`` and
+sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
 because a fault on a flit that already ends its packet shows nothing on the link.
 
 Measurements

@@ -590,6 +590,7 @@ package ro_ref_pkg;
 
     // early ends
     bit fault_injection;
+    bit replay_faults;
     ro_ref_packet damaged_packet;
     int damaged_index;
     string damaged_text;
@@ -750,6 +751,7 @@ package ro_ref_pkg;
       counter_compares = 0;
       counter_skips = 0;
       fault_injection = 0;
+      replay_faults = 0;
       poison_ends = 0;
       ecc_ends = 0;
       stall_ends = 0;
@@ -769,6 +771,12 @@ package ro_ref_pkg;
     function void set_round_hold(bit hold);
       hold_round = hold;
       foreach (branches[b]) branches[b].hold_round = hold;
+    endfunction
+
+    // Faults in the replay copies that the model cannot see turn copies into stomped tails.
+    function void set_replay_faults(bit enable);
+      replay_faults = enable;
+      note(1, $sformatf("replay copy faults %s", enable ? "on" : "off"));
     endfunction
 
     // Buffer faults that the model cannot see may end packets early. With this mode an end
@@ -1356,26 +1364,16 @@ package ro_ref_pkg;
       // content
       replayed_total++;
       if (flit != first) begin
-        if (flit.crc == ~first.crc && flit.seq == first.seq) begin
+        // an uncorrectable copy leaves as a stomped tail of zero data, its flow and head as read
+        if (replay_faults && flit.data == '0 && flit.tail && flit.stomp && flit.seq == first.seq &&
+            flit.crc == link_crc(flit)) begin
           damaged_copies++;
           count_event(CNT_ECC_UNCORRECTABLE, now);
           note(1, $sformatf(
-               "copy of seq %0d resent with its crc inverted, %0d other bits differ",
+               "copy of seq %0d sent as a stomped tail%s",
                flit.seq,
-               $countones(
-                   {
-                     flit.data ^ first.data,
-                     flit.flow ^ first.flow,
-                     flit.head ^ first.head,
-                     flit.tail ^ first.tail,
-                     flit.stomp ^ first.stomp
-                   }
-               )
+               flit.flow != first.flow || flit.head != first.head ? ", its flow or head damaged" : ""
                ));
-          if (flit.tail != first.tail || flit.stomp != first.stomp) begin
-            counter_high[CNT_PKT_SENT]++;
-            counter_high[CNT_STOMP_SENT]++;
-          end
         end else begin
           fail($sformatf(
                "copy of seq %0d differs from its first transmission: %h, expected %h",
@@ -2861,7 +2859,7 @@ package ro_ref_pkg;
       $display("ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open",
                link_total, resets, branch_splits, branches.size());
       $display(
-          "ro_ref_model: %0d flits replayed, %0d with an inverted crc, %0d NAK replays, %0d timer replays",
+          "ro_ref_model: %0d flits replayed, %0d as stomped tails, %0d NAK replays, %0d timer replays",
           replayed_total, damaged_copies, nak_replays, timer_replays);
       $display("ro_ref_model: idle-port latency max %0d over %0d samples", latency_worst,
                latency_samples);

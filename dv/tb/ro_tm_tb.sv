@@ -45,6 +45,9 @@ module ro_tm_tb;
   localparam int RamBitW = $clog2(RamWordW);
   localparam longint IntakeCutWindow = 8;
   localparam int LongReplayTimeout = 256;
+  // bits 3 and 40 of one 64-bit word, a double-bit error in the stored copy
+  localparam int BrokenCopyBits[2] = '{3, 40};
+  localparam int BrokenCopies = 2;
   localparam int HeldWriteShortFlow = 0;
   localparam int HeldWriteLongFlow = 1;
   localparam int HeldWriteRounds = 8;
@@ -306,6 +309,11 @@ module ro_tm_tb;
   longint stall_cut_delay;
   longint link_last_packet_flit;
   string fault_event;
+  // the replay copy that the port may send as a stomped tail, those seen, and the rest they cut off
+  longint broken_copy_index;
+  int broken_copies_seen;
+  bit rx_broken_copy;
+  bit rx_drop_rest;
   int held_flow;
   bit flipped_entries[int];
   int flips_done;
@@ -370,6 +378,7 @@ module ro_tm_tb;
     headless_runs = 0;
     link_open = 1'b0;
     link_expect = null;
+    rx_drop_rest = 1'b0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       expected_count[i] = 0;
       count_known[i] = 1'b1;
@@ -503,12 +512,12 @@ module ro_tm_tb;
   endfunction
 
   // a new flit carries the next sequence number, a replayed one repeats an earlier flit
-  function automatic longint classify_flit(output bit replayed, output bit damaged_copy);
+  function automatic longint classify_flit(output bit replayed, output bit broken_copy);
     int ahead = int'(seq_t'(link_flit.seq - seq_t'(tx_new)));
     longint index;
     link_flit_t first;
     replayed = 1'b0;
-    damaged_copy = 1'b0;
+    broken_copy = 1'b0;
     if (ahead == 0) begin
       if (tx_new + 1 - rx_acked > longint'(REPLAY_DEPTH))
         tb_error($sformatf(
@@ -531,19 +540,23 @@ module ro_tm_tb;
     replayed = 1'b1;
     first = tx_copy[index-tx_copy_base];
     tx_copies_seen[index-tx_copy_base]++;
-    if (link_flit.crc === ~first.crc) begin
-      damaged_copy = 1'b1;
-      first.crc = link_flit.crc;
-    end
-    if (link_flit !== first)
+    // an uncorrectable copy leaves as a stomped tail of zero data with the stored flow and head
+    if (index == broken_copy_index && link_flit !== first && link_flit.data === '0 &&
+        link_flit.tail && link_flit.stomp && link_flit.seq === first.seq &&
+        link_flit.flow === first.flow && link_flit.head === first.head) begin
+      broken_copy = 1'b1;
+      broken_copies_seen++;
+      expected_count[CntEccUncorrectable]++;
+      $display("%0d copy of seq %0d sent as a stomped tail", cycle, link_flit.seq);
+    end else if (link_flit !== first) begin
       tb_error($sformatf("replayed flit seq %0d differs from its first transmission", link_flit.seq
                ));
+    end
     return index;
   endfunction
 
   // receiver side checks of one link flit, returns 1 for a flit that the receiver accepts
   function automatic bit receive_flit(output bit replayed);
-    bit damaged_copy;
     bit damaged;
     int behind;
     longint index;
@@ -556,7 +569,7 @@ module ro_tm_tb;
     rx_credit_due.push_back(cycle + longint'(rx_credit_delay));
     rx_flits++;
 
-    index = classify_flit(replayed, damaged_copy);
+    index = classify_flit(replayed, rx_broken_copy);
     if (index < 0) return 1'b0;
 
     // after the previous flit: the next one, a replay start, or a jump over acknowledged flits
@@ -579,8 +592,8 @@ module ro_tm_tb;
       note_new_flit();
     end
 
-    damaged = damaged_copy || corrupt_on_wire(index, tx_copies_seen[index-tx_copy_base]);
-    if (!damaged_copy && link_flit.crc !== link_crc(link_flit))
+    damaged = corrupt_on_wire(index, tx_copies_seen[index-tx_copy_base]);
+    if (link_flit.crc !== link_crc(link_flit))
       tb_error($sformatf(
                "link crc %08h, expected %08h (seq %0d)",
                link_flit.crc,
@@ -742,6 +755,11 @@ module ro_tm_tb;
     int flow = int'(link_flit.flow);
     bit loose;
     bit last;
+
+    // the receiver drops the head-less flits of a packet that a broken copy ended
+    if (rx_drop_rest && !link_flit.head) return;
+    rx_drop_rest = 1'b0;
+
     if (link_flit.head) begin
       if (flow == held_flow)
         tb_error($sformatf("packet of the quarantined flow %0d left before its release", flow));
@@ -768,7 +786,9 @@ module ro_tm_tb;
         tb_error($sformatf("flit of flow %0d inside a packet of flow %0d", flow, link_flow));
     end
 
-    if (link_expect != null && fault_end_flit(flow)) begin
+    if (rx_broken_copy) begin
+      rx_drop_rest = 1'b1;
+    end else if (link_expect != null && fault_end_flit(flow)) begin
       // judged as an early end
     end else if (link_expect != null) begin
       if (link_index >= link_expect.data.size()) begin
@@ -2595,6 +2615,44 @@ module ro_tm_tb;
   endtask
 
   // credits run out during a replay for longer than the replay timeout, which must stay stopped
+  // Two bits of one word of a stored copy are flipped after the flit has left, and the flit is
+  // damaged on the wire, so that its NAK replays the broken copy. The receiver takes the stomped
+  // tail in place of the copy and drops the packet's head-less rest. Nothing is logged for it.
+  task automatic test_replay_broken_copy();
+    logic [31:0] value;
+    longint target;
+    reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
+    replay_counts_exact = 1'b1;
+    model.set_replay_faults(1'b1);
+    start_load();
+    for (int i = 0; i < BrokenCopies; i++) begin
+      target = tx_new + 8 + longint'(3 * i);
+      rx_corrupt_hits = 0;
+      broken_copy_index = target;
+      corrupt(target, 1, "nak");
+      while (tx_new <= target) @(posedge clk);
+      flip_replay_bit(target, BrokenCopyBits[0]);
+      flip_replay_bit(target, BrokenCopyBits[1]);
+      wait_corrupt_hits(1);
+      wait_recovered();
+      wait_cycles(50);
+      broken_copy_index = -1;
+    end
+    stop_load();
+    if (broken_copies_seen != BrokenCopies)
+      tb_error($sformatf("%0d copies sent as stomped tails, expected %0d", broken_copies_seen,
+                         BrokenCopies));
+    check_counters();
+    check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
+    for (int i = 0; i < ERRLOG_DEPTH; i++) begin
+      reg_read(RegErrlogEntry, value);
+      if (value == 0) break;
+      if (err_type_e'(value[3:0]) != ERR_NAK)
+        tb_error($sformatf("error log type %0d after broken replay copies", value[3:0]));
+      reg_write(RegErrlogPop, 0);
+    end
+  endtask
+
   task automatic test_replay_credits();
     replay_counts_exact = 1'b1;
     start_load();
@@ -2823,6 +2881,12 @@ module ro_tm_tb;
       2: dut.u_fbuf.g_bank[2].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
       default: dut.u_fbuf.g_bank[3].u_ram.flip_bit(BANK_ADDR_W'(index), RamBitW'(bit_index));
     endcase
+  endfunction
+
+  // the replay copies sit in RAMs with the same fault hook, one slot per sequence number modulo the
+  // window; a copy's fault lasts until the slot is written again
+  function automatic void flip_replay_bit(longint index, int bit_index);
+    dut.u_egress.g_data_column[1].u_replay_data.flip_bit(int'(index % REPLAY_DEPTH), bit_index);
   endfunction
 
   // two faults in one code word would be uncorrectable, so each entry is hit once
@@ -3439,6 +3503,9 @@ module ro_tm_tb;
     stall_cuts_allowed = 0;
     stall_cuts_seen = 0;
     fault_event = "";
+    broken_copy_index = -1;
+    broken_copies_seen = 0;
+    rx_broken_copy = 1'b0;
     held_flow = NoPacket;
     flips_done = 0;
     xoff_check = 1'b1;
@@ -3585,6 +3652,10 @@ module ro_tm_tb;
       "replay_window_full": begin
         cycle_limit = 40_000;
         test_replay_window_full();
+      end
+      "replay_broken_copy": begin
+        cycle_limit = 40_000;
+        test_replay_broken_copy();
       end
       "replay_credits": begin
         cycle_limit = 40_000;
