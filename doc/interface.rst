@@ -379,7 +379,9 @@ and every flow counts as stale, so its first activation gets a fresh quantum.
 Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2, one
 cycle later for each cycle in which its buffer write, or the write of a flit ahead of it, is held
 back. A held write shows at the port as ``xbar_ready`` low while a packet is open, other than in the
-cycle after a missing tail.
+cycle after a missing tail. The cycles counted for the head are those after t and before its
+arrival, so it arrives in the first cycle a for which a - t - 2 of the cycles t+1 to a-1 show a
+held write.
 The scheduler selects a new packet in a cycle s when the buffer's read engine has no packet, or
 when it reads the tail of its packet in s. The tail of a packet is read 3 cycles before the tail
 leaves on the link, so a model can place every scheduler cycle from the link stream. In every
