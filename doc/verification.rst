@@ -17,7 +17,11 @@ packet carries the expected link content of every flit. Its head transferred in 
 at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between t and a in which
 ``xbar_ready`` is low while a packet is open, other than the cycle after a missing tail. Each such
 cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
-before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
+before it takes effect, in time for the scheduler, which runs three cycles behind the ports. A
+write held back in the cycle in which the tail of its packet is transferred shows as
+``xbar_ready`` low with no packet open. The specification does not count such a cycle and
+neither does the model, but the ``held_write`` runs give the same result with either rule, so
+this case is not checked.
 
 The scheduler is EBRR as the specification states it, with the four steps of a scheduler cycle
 applied in order. The new-round step leaves RC unchanged while a packet is in service, as
