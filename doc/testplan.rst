@@ -200,7 +200,7 @@ Tests
        cycles. At least 8 heads of at least 2 flows must arrive behind held writes, and the model
        checks the order of every arrival. Full size only: at the proof size a head needs as many
        free entries as one bank holds, and this stimulus holds no write back there
-     - passes (8 to 10 heads of 5 or 6 flows over seeds 1 to 6)
+     - passes (8 to 11 heads of 3 to 6 flows in both simulators)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
