@@ -26,7 +26,9 @@ The testbench also checks the link on its own, independently of the reference mo
   within the timing of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
   the two cycles after it;
-* the counters read at the end of each test equal the events that the testbench counted.
+* the counters read at the end of each test equal the events that the testbench counted. An
+  over-length flit that arrives within 8 cycles before its packet ends early on the link may
+  be discarded at intake instead, so ``overlength`` may read lower by one for each such packet.
 
 Running
 -------
@@ -215,6 +217,14 @@ Tests
      - ACKs delayed to 144 cycles so that a NAK finds the window full, the whole window resent,
        ``REPLAY_TIMEOUT`` at 256
      - passes
+   * - ``replay_broken_copy``
+     - two bits flipped in one data word of a stored copy after the flit left, twice under full
+       load, and the flit damaged on the wire so that its NAK replays the copy: the copy leaves as
+       a stomped tail of zero data with the stored ``flow``, ``head`` and ``seq`` and a correct
+       ``crc``, the receiver takes it and drops the packet's head-less rest, the other copies are
+       unchanged, ``ecc_uncorrectable``, ``pkt_sent`` and ``stomp_sent`` count it, ECC_UNCORRECTABLE
+       is set and the error log holds only NAK entries
+     - passes
    * - ``replay_credits``
      - credits withheld during a replay for longer than the replay timeout, no timer replay
      - passes
@@ -222,6 +232,14 @@ Tests
      - the random load with damaged link flits (1 to 8 per 1,000), lost and damaged acknowledges
        and the ACK repeat on or off
      - passes
+   * - ``held_write``
+     - behind a link without credits, 1-flit packets of one flow alternate with 3-flit packets of
+       another until heads are refused, with every other flow's EC rounds ahead. The first flow is
+       then read alone while the other flows send short packets and credits return in 30 % of the
+       cycles. At least 8 heads of at least 2 flows must arrive behind held writes, and the model
+       checks the order of every arrival. Full size only: at the proof size a head needs as many
+       free entries as one bank holds, and this stimulus holds no write back there
+     - passes (8 to 11 heads of 3 to 6 flows in both simulators)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
@@ -475,6 +493,12 @@ written again. The 288-bit word holds the data in bits 255:0, with 64-bit word w
 64w+63:64w, and the check byte of word w in bits 256+8w+7:256+8w. A single-bit fault inverts one
 of the 72 bits of a code word and a double-bit fault two bits of the same code word.
 
+Replay copies are damaged through the same hook of the replay RAM at
+``dut.u_egress.g_data_column[1].u_replay_data``, whose slot is the copy's sequence number modulo
+``REPLAY_DEPTH``. ``replay_broken_copy`` inverts bits 3 and 40 of a slot, two bits of one data
+word. The hook is reached through one function of the testbench (``flip_replay_bit``), so only
+that line follows the instance when the replay store moves.
+
 The testbench cannot see which entry holds which flit, so it picks random entries and reads the
 effect from the link and the counters. An entry is hit at most once per test, because two faults
 in one code word would make a single-bit test uncorrectable. The single-bit faults of
@@ -504,6 +528,5 @@ Not covered
 -----------
 
 Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. A copy with an uncorrectable error in the replay buffer (sent as a stomped
-tail of zero data) is not tested at the top level, and the reference model does not accept such a
-copy yet.
+to the unit testbenches. An uncorrectable error in the stored fields of a replay copy, which sends
+the stomped tail with ``flow`` and ``head`` as read, is tested only in the egress unit test.

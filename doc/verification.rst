@@ -13,8 +13,15 @@ and in Verilator, and uses plain classes, queues and associative arrays.
 
 Intake is modeled flit by flit. The model rebuilds packets from the crossbar transfers and
 applies the parity, head-less, missing-tail, over-length and xoff discard rules. Each accepted
-packet carries the expected link content of every flit and arrives at the scheduler two cycles
-after its head was transferred.
+packet carries the expected link content of every flit. Its head transferred in cycle t arrives
+at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between t and a in which
+``xbar_ready`` is low while a packet is open, other than the cycle after a missing tail. Each such
+cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
+before it takes effect, in time for the scheduler, which runs three cycles behind the ports. A
+write held back in the cycle in which the tail of its packet is transferred shows as
+``xbar_ready`` low with no packet open. The specification does not count such a cycle and
+neither does the model, but the ``held_write`` runs give the same result with either rule, so
+this case is not checked.
 
 The scheduler is EBRR as the specification states it, with the four steps of a scheduler cycle
 applied in order. The new-round step leaves RC unchanged while a packet is in service, as
@@ -32,10 +39,13 @@ number after the last new flit is new. Any other number must belong to one of th
 entries, take window slots and count toward the fairness bound. Every flit takes a credit and
 counts in ``flit_sent``, ``pkt_sent`` and ``stomp_sent``.
 
-A replayed flit must equal its first transmission in every field. The exception is a copy whose
-``crc`` is the inverse of the first one, which the port sends after an uncorrectable error in its
-replay RAM. The model cannot predict such copies, so it accepts them with the other fields
-unchecked, counts them and reports each one in verbose output.
+A replayed flit must equal its first transmission in every field. The exception is a copy with an
+uncorrectable error in the replay RAM, which the port sends as a stomped tail of zero data. The
+model cannot predict such copies. In a test that damages the replay RAM (``set_replay_faults(1)``)
+it accepts a copy with zero data, ``tail`` and ``stomp`` set, the first transmission's ``seq`` and
+a correct ``crc``, counts it in ``ecc_uncorrectable`` and reports it in verbose output. ``flow``
+and ``head`` are left unchecked there, because an error in the stored fields sends them as read.
+Without that mode such a copy is an error.
 
 Acknowledges are judged by the table of the specification against the flits seen on the link. An
 accepted NAK of s acknowledges the flits before s and must be answered by a copy of s within 6
@@ -75,7 +85,8 @@ possible.
        with no gap or extra flit, zero fields while ``link_valid`` is low, no flit of an open
        packet earlier than 5 cycles after its transfer
    * - Replay
-     - copies equal to their first transmission, the order rule of
+     - copies equal to their first transmission or, with replay faults on, stomped tails of zero
+       data with a correct ``crc``, the order rule of
        the link, every replay start after an accepted NAK or a timer expiry, the first copy
        within 6 cycles of a NAK, the timer expiry, the NAK limit
    * - Credits and window
@@ -84,7 +95,9 @@ possible.
    * - ``xbar_ready``
      - high while a stored packet has been open for 2 cycles, except for up to ``BANK_DEPTH`` + 2
        cycles in a row with at most ``BANK_DEPTH`` + 2 entries free, and high while at least
-       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier
+       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier.
+       A low run that starts after a transfer may be a held write and is exempt from the second
+       rule for up to ``BANK_DEPTH`` + 2 cycles while at most ``BANK_DEPTH`` + 2 entries are free
    * - Latency
      - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``
@@ -147,11 +160,13 @@ The model tells the causes apart as follows.
 The testbench switches fault injection on with ``set_fault_injection(1)`` in tests that damage
 the buffer RAM. Without it an unexplained end is an error. A double-bit error on flit k ends the
 packet with flit k or k+1, and the data tells which: flit k may leave with damaged data (and
-``stomp`` set), which is accepted only when the next flit ends the packet. When neither flit is
-damaged the model keeps two scheduler states, with the fresh quantum in the cycle of the last
-read or in the cycle after it, and the next link heads decide. An unexpected ``stomp`` on the
-stored tail is either an error on the tail, which keeps the charge, or an error on the flit before
-it, for which the interface gives a fresh quantum. Both states are kept there as well.
+``stomp`` set), which is accepted only when the next flit ends the packet. The fresh quantum is
+applied two cycles after the read of the damaged flit, which is two cycles after the read of the
+last flit when that flit is damaged or is the head, and one cycle after it when the flit before
+it is damaged. When neither flit is damaged the model keeps both scheduler states and the next
+link heads decide. An unexpected ``stomp`` on the stored tail keeps the charge, whether the error
+lies in the tail or in the flit before it, because the tail was read before the end reached the
+scheduler.
 
 The watchdog flit is accepted from ``STALL_LIMIT`` cycles after the previous flit of the packet.
 It is required once the model has seen the packet wait for its next flit with a credit, a window
@@ -174,7 +189,8 @@ A QUARANTINE_FLOW read is compared once the scheduler has reached its cycle, aga
 scheduler state. A flow shows from the second cycle after its end and no longer after a release
 write.
 
-Every double-bit end counts in ``ecc_uncorrectable`` and sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
+Every double-bit end and every copy sent as a stomped tail counts in ``ecc_uncorrectable`` and
+sets ECC_UNCORRECTABLE. With fault injection on, these are a lower bound,
 because a fault on a flit that already ends its packet shows nothing on the link.
 
 The testbench tells the model of every double-bit fault that it places in the buffer RAM. Each

@@ -116,7 +116,6 @@ package ro_ref_pkg;
     END_CHARGE,
     END_FRESH,
     END_FRESH_LATE,
-    END_CHARGE_OR_FRESH,
     END_FRESH_NOW_OR_NEXT
   } end_kind_e;
 
@@ -202,6 +201,8 @@ package ro_ref_pkg;
     int flow;
     int head_cycle;
     int arrival_cycle;
+    bit placed;
+    bit admitted;
     int link_head_cycle;
     bit complete;
     bit started;
@@ -218,6 +219,8 @@ package ro_ref_pkg;
       flow = packet_flow;
       head_cycle = transfer_cycle;
       arrival_cycle = transfer_cycle + 2;
+      this.placed = 0;
+      this.admitted = 0;
       this.link_head_cycle = -1;
       this.complete = 0;
       this.started = 0;
@@ -268,7 +271,6 @@ package ro_ref_pkg;
     int release_due[int];
     int last_release;
     ro_ref_packet late_end[int];
-    bit charge_override;
     bit skip_end;
     bit activated;
     bit requeued;
@@ -296,7 +298,6 @@ package ro_ref_pkg;
       held_since.delete();
       release_due.delete();
       late_end.delete();
-      charge_override = 0;
       skip_end = 0;
       last_release = NEVER;
       activated = 0;
@@ -555,6 +556,8 @@ package ro_ref_pkg;
     int reset_cycle;
     int repair_cycle;
     int ready_low_run;
+    bit low_after_transfer;
+    int last_transfer;
 
     // crossbar
     bit previous_valid;
@@ -571,6 +574,10 @@ package ro_ref_pkg;
     // packets
     ro_ref_packet waiting[NUM_FLOWS][$];
     ro_ref_packet arrivals[int];
+    ro_ref_packet placing[$];
+    int held_writes;
+    int delayed_heads;
+    bit delayed_flows[int];
     ro_ref_packet pending_nospace[$];
     int nospace_used[$];
     int stored_total;
@@ -586,6 +593,7 @@ package ro_ref_pkg;
 
     // early ends
     bit fault_injection;
+    bit replay_faults;
     ro_ref_packet damaged_packet;
     int damaged_index;
     string damaged_text;
@@ -718,6 +726,8 @@ package ro_ref_pkg;
       now = 0;
       repair_cycle = -10;
       ready_low_run = 0;
+      low_after_transfer = 0;
+      last_transfer = NEVER;
       errors = 0;
       warnings = 0;
       resets = 0;
@@ -732,6 +742,8 @@ package ro_ref_pkg;
       lost_packets = 0;
       discarded_packets = 0;
       uncertain_admissions = 0;
+      held_writes = 0;
+      delayed_heads = 0;
       branch_splits = 0;
       latency_worst = -1;
       latency_samples = 0;
@@ -745,6 +757,7 @@ package ro_ref_pkg;
       counter_compares = 0;
       counter_skips = 0;
       fault_injection = 0;
+      replay_faults = 0;
       poison_ends = 0;
       ecc_ends = 0;
       stall_ends = 0;
@@ -764,6 +777,12 @@ package ro_ref_pkg;
     function void set_round_hold(bit hold);
       hold_round = hold;
       foreach (branches[b]) branches[b].hold_round = hold;
+    endfunction
+
+    // Faults in the replay copies that the model cannot see turn copies into stomped tails.
+    function void set_replay_faults(bit enable);
+      replay_faults = enable;
+      note(1, $sformatf("replay copy faults %s", enable ? "on" : "off"));
     endfunction
 
     // Buffer faults that the model cannot see may end packets early. With this mode an end
@@ -806,6 +825,7 @@ package ro_ref_pkg;
       end
       cap_flows.delete();
       arrivals.delete();
+      placing.delete();
       pending_nospace.delete();
       nospace_used.delete();
       stored_total = 0;
@@ -925,6 +945,7 @@ package ro_ref_pkg;
       util_counted = utilization_cycle();
       if (s.xbar_valid && !s.xbar_ready) last_ready_low = now;
       check_ready(s);
+      place_arrivals(s);
       if (s.apb_done) observe_apb(s);
       if (s.xbar_valid && s.xbar_ready) take_flit(s.xbar_flit);
       check_link(s);
@@ -1012,6 +1033,7 @@ package ro_ref_pkg;
       stored.cut = 0;
       stored.ends = 0;
       stored.xfer_cycle = now;
+      last_transfer = now;
 
       if (flit.head) begin
         headless_run = 0;
@@ -1052,6 +1074,7 @@ package ro_ref_pkg;
         end
 
         open_packet = new(next_id++, flow, now);
+        placing.push_back(open_packet);
         if (added_tail) begin
           open_packet.uncertain = 1;
           pending_nospace.push_back(open_packet);
@@ -1094,7 +1117,8 @@ package ro_ref_pkg;
       accepted_packets++;
       outstanding_packets++;
       waiting[packet.flow].push_back(packet);
-      arrivals[packet.arrival_cycle] = packet;
+      packet.admitted = 1;
+      if (packet.placed) arrivals[packet.arrival_cycle] = packet;
       if (outstanding_packets == 1 && credit_view(
               packet.head_cycle
           ) > 0 && window_view(
@@ -1136,11 +1160,43 @@ package ro_ref_pkg;
       end
     endfunction
 
+    // A head reaches the scheduler 2 cycles after its transfer, one cycle later for every cycle
+    // with a held write before that. xbar_ready low while a packet is open shows a held write,
+    // except in the cycle after a missing tail, where the added flit is written.
+    function void place_arrivals(tm_sample_t s);
+      bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
+      ro_ref_packet kept[$];
+      if (held) held_writes++;
+      foreach (placing[k]) begin
+        ro_ref_packet packet = placing[k];
+        if (held) begin
+          packet.arrival_cycle++;
+          kept.push_back(packet);
+          continue;
+        end
+        if (now < packet.arrival_cycle - 1) begin
+          kept.push_back(packet);
+          continue;
+        end
+        packet.placed = 1;
+        if (packet.arrival_cycle > packet.head_cycle + 2) begin
+          delayed_heads++;
+          delayed_flows[packet.flow] = 1;
+          note(1, $sformatf(
+               "%s reaches the scheduler at %0d behind held writes", packet.describe(),
+               packet.arrival_cycle));
+        end
+        if (packet.admitted) arrivals[packet.arrival_cycle] = packet;
+      end
+      placing = kept;
+    endfunction
+
     // xbar_ready must be high while a stored packet is open, and while the buffer surely has
     // room for a whole packet. Entries count as free only 5 cycles after their read.
     function void check_ready(tm_sample_t s);
       int used;
       ready_low_run = s.xbar_ready ? 0 : ready_low_run + 1;
+      if (ready_low_run == 1) low_after_transfer = last_transfer == now - 1;
       if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
       // the intake writes the added stomp flit in the cycle after the new head
       if (now == repair_cycle + 1) return;
@@ -1158,6 +1214,11 @@ package ro_ref_pkg;
              open_packet.describe(),
              BUF_FLITS - used
              ));
+      // two owed writes keep xbar_ready low whatever the free count, so a held write after a
+      // transfer may do so while its bank holds every free entry
+      if (low_after_transfer && ready_low_run <= BANK_DEPTH + HELD_WRITE_SLACK &&
+          BUF_FLITS - used <= BANK_DEPTH + HELD_WRITE_SLACK)
+        return;
       if (BUF_FLITS - used >= MAX_PKT_LEN + 1)
         fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
     endfunction
@@ -1312,26 +1373,16 @@ package ro_ref_pkg;
       // content
       replayed_total++;
       if (flit != first) begin
-        if (flit.crc == ~first.crc && flit.seq == first.seq) begin
+        // an uncorrectable copy leaves as a stomped tail of zero data, its flow and head as read
+        if (replay_faults && flit.data == '0 && flit.tail && flit.stomp && flit.seq == first.seq &&
+            flit.crc == link_crc(flit)) begin
           damaged_copies++;
           count_event(CNT_ECC_UNCORRECTABLE, now);
           note(1, $sformatf(
-               "copy of seq %0d resent with its crc inverted, %0d other bits differ",
+               "copy of seq %0d sent as a stomped tail%s",
                flit.seq,
-               $countones(
-                   {
-                     flit.data ^ first.data,
-                     flit.flow ^ first.flow,
-                     flit.head ^ first.head,
-                     flit.tail ^ first.tail,
-                     flit.stomp ^ first.stomp
-                   }
-               )
+               flit.flow != first.flow || flit.head != first.head ? ", its flow or head damaged" : ""
                ));
-          if (flit.tail != first.tail || flit.stomp != first.stomp) begin
-            counter_high[CNT_PKT_SENT]++;
-            counter_high[CNT_STOMP_SENT]++;
-          end
         end else begin
           fail($sformatf(
                "copy of seq %0d differs from its first transmission: %h, expected %h",
@@ -1630,7 +1681,7 @@ package ro_ref_pkg;
              packet.describe()
              ));
       end
-      if (link_tail(expected)) kind = self_damaged ? END_CHARGE : END_CHARGE_OR_FRESH;
+      if (link_tail(expected)) kind = END_CHARGE;
       else if (self_damaged || last == 0) kind = END_FRESH_LATE;
       else if (before_damaged) kind = END_FRESH;
       else kind = END_FRESH_NOW_OR_NEXT;
@@ -1817,7 +1868,9 @@ package ro_ref_pkg;
       bit early = packet.added_end || packet.link_end >= 0;
       if (seen_tail && !early && packet.sent != packet.flits.size())
         fail($sformatf("tail after %0d flits of %s", packet.sent, packet.describe()));
-      if (kind == END_FRESH_LATE) read_cycle++;
+      // the scheduler sees a double-bit end two cycles after the read of the damaged flit
+      if (kind inside {END_FRESH, END_FRESH_NOW_OR_NEXT}) read_cycle += 1;
+      else if (kind == END_FRESH_LATE) read_cycle += 2;
       if (read_cycle < sched_next) read_cycle = sched_next;
       charges[read_cycle] = packet;
       charge_flits[read_cycle] = packet.sent;
@@ -2181,16 +2234,11 @@ package ro_ref_pkg;
         end
 
         // an end that the link leaves open between two outcomes
-        if (charged != null && kind inside {END_CHARGE_OR_FRESH, END_FRESH_NOW_OR_NEXT}) begin
+        if (charged != null && kind == END_FRESH_NOW_OR_NEXT) begin
           ro_ref_sched twin = sched.copy();
-          if (kind == END_CHARGE_OR_FRESH) begin
-            twin.origin = $sformatf("fresh quantum for flow %0d at %0d", charged.flow, cycle);
-            twin.charge_override = 1;
-          end else begin
-            twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
-            twin.late_end[cycle+1] = charged;
-            twin.skip_end = 1;
-          end
+          twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
+          twin.late_end[cycle+1] = charged;
+          twin.skip_end = 1;
           added.push_back(twin);
           branch_splits++;
         end
@@ -2206,10 +2254,6 @@ package ro_ref_pkg;
         ro_ref_packet ending = charged;
         bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
 
-        if (sched.charge_override) begin
-          fresh = 1;
-          sched.charge_override = 0;
-        end
         if (sched.skip_end) begin
           ending = null;
           sched.skip_end = 0;
@@ -2818,6 +2862,14 @@ package ro_ref_pkg;
       return best * frame();
     endfunction
 
+    function int heads_behind_held_writes();
+      return delayed_heads;
+    endfunction
+
+    function int flows_behind_held_writes();
+      return delayed_flows.num();
+    endfunction
+
     function int latency_max();
       return latency_worst;
     endfunction
@@ -2851,7 +2903,7 @@ package ro_ref_pkg;
       $display("ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open",
                link_total, resets, branch_splits, branches.size());
       $display(
-          "ro_ref_model: %0d flits replayed, %0d with an inverted crc, %0d NAK replays, %0d timer replays",
+          "ro_ref_model: %0d flits replayed, %0d as stomped tails, %0d NAK replays, %0d timer replays",
           replayed_total, damaged_copies, nak_replays, timer_replays);
       $display("ro_ref_model: idle-port latency max %0d over %0d samples", latency_worst,
                latency_samples);
@@ -2860,6 +2912,8 @@ package ro_ref_pkg;
                grfb_list.size(), frame());
       $display("ro_ref_model: %0d counter reads compared, %0d skipped, %0d warnings",
                counter_compares, counter_skips, warnings);
+      $display("ro_ref_model: %0d cycles with a held write, %0d heads delayed by them", held_writes,
+               delayed_heads);
       $display(
           "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
           poison_ends, ecc_ends, stall_ends, held_checks);
