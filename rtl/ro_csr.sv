@@ -238,13 +238,12 @@ module ro_csr
     if (pstrb != 4'b1111) write_error = 1'b1;
   end
 
-  // APB holds paddr and pwdata from the setup phase, so the access phase decides from flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_q <= SEL_NONE;
-      counter_hit_q <= '0;
-      write_error_q <= 1'b0;
-    end else if (setup) begin
+  // APB holds paddr and pwdata from the setup phase, so the access phase decides from flops.
+  // These flops have no reset: a setup phase in the last cycle of the synchronized reset must
+  // still be decoded, because its access completes in the first cycle out of reset. They are
+  // read only in an access phase, which always follows a setup.
+  always_ff @(posedge clk) begin
+    if (setup) begin
       sel_q <= reg_sel;
       counter_hit_q <= counter_hit;
       write_error_q <= write_error;
