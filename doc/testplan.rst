@@ -451,6 +451,179 @@ intake, and the packet is not counted in ``pkt_in``. The intake is cut when the 
 cycles before the link shows the end, so the testbench leaves ``flit_in`` and ``pkt_in`` unchecked
 when the packet's last transfer came less than 8 cycles before its end on the link.
 
+Cover points
+------------
+
+The cover points are cover properties and covergroups of the checker module ``ro_cover``, which
+is bound to ``ro_tm``. They run in every top-level test in both simulators, and Verilator counts
+them in ``make coverage`` (see "Cover points" in the coverage notes). Each point must be hit by at least one run of
+the unit or regression list, or be listed with its reason in ``dv/coverage/cover_waivers.txt``.
+A point is named by its label, or for a covergroup by group, point and bin. The signals are those
+of the ``ro_tm`` scope, mostly unit ports, so that a point can be moved to a renamed signal.
+``u_ebrr.credit_s2`` (the credit before a charge) and the egress state registers ``credit_q``,
+``window_q``, ``next_seq_q``, ``oldest_seq_q``, ``replay_active_q``, ``replay_seq_q`` and
+``timer_q`` are the only internal signals used. The list is open for points on the per-flow caps
+and the byte strobes.
+
+A charge below is a cycle with ``ebrr_flowtab_charge_valid_s2`` high and no ECC end
+(``fbuf_pkt_end_s3.ecc_error`` low), k is ``ebrr_flowtab_charge_ec_s2`` - ``ebrr_flowtab_round``,
+an activation is ``ebrr_flowtab_activate_valid_s2``, and an accepted acknowledge follows the
+table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_seq_q`` and
+``next_seq_q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Hit by
+   * - ``c_credit_zero``
+     - a charge with the credit before it (``u_ebrr.credit_s2``) equal to the length
+       (``fbuf_pkt_end_s3.len``), so C becomes exactly 0
+     - ``credit_zero`` and others
+   * - ``c_credit_long``
+     - a charge of an ``MAX_PKT_LEN``-flit packet with C = 1 before it
+     - ``credit_long``
+   * - ``c_wrap_fresh``
+     - an activation with ``flowtab_ebrr_arrival_fresh_s2`` high of a flow whose last charge lies
+       2^(``RC_W``-1) or more rounds back, counted from ``ebrr_flowtab_round``, where the serial
+       order of RC and EC has turned
+     - ``rc_wrap`` and ``registers`` (proof size)
+   * - ``c_round_debt_kept``
+     - an activation that is not fresh and keeps an EC (``flowtab_ebrr_arrival_ec_s2``) other
+       than RC
+     - ``rc_wrap``, ``fairness`` and others
+   * - ``c_quantum_backlog``
+     - ``csr_sched_quantum_write_valid`` for a flow whose ``ebrr_flowtab_flow_idle`` bit is low
+     - ``quantum_backlog``, ``random``
+   * - ``c_stall_waiting``
+     - ``link_valid`` low inside a packet on the link with no link credit (``credit_q`` = 0) and
+       no idle flow, that is one flow in service and ``NUM_FLOWS`` - 1 waiting
+     - ``stall_waiting``
+   * - ``c_meet_arrival_charge_list``
+     - ``ebrr_alist_activate_valid_s2`` and ``ebrr_alist_requeue_valid_s2`` for two flows into
+       one list
+     - ``same_list``, ``fairness_err`` and others
+   * - ``c_meet_arrival_charged_flow``
+     - ``ing_sched_arrival_valid_s2`` for the flow of a charge in the same cycle
+     - ``cut_through`` and others
+   * - ``c_meet_arrival_select``
+     - an activation and ``ebrr_flowtab_select_valid_s2`` of the same flow
+     - ``single_idle`` and others
+   * - ``c_meet_charge_select``
+     - a charge that requeues its flow while the current list is empty
+       (``alist_ebrr_occupied``), and the selection of that flow in the same cycle
+     - ``cut_through`` and others
+   * - ``c_meet_append_pop``
+     - ``sched_fbuf_append_valid_s2`` and ``sched_fbuf_pop_valid_s2`` of the same flow
+     - ``cut_through`` and others
+   * - ``c_meet_quantum_activate``
+     - an activation of a flow with ``csr_sched_quantum_write_valid`` for it in the same or the
+       previous cycle
+     - ``random`` and ``random_errors`` (proof size)
+   * - ``c_meet_counter_clear``
+     - an APB write completing to a counter (``paddr`` in 0x0100 .. 0x01FC) while the counter's
+       event bit of ``all_events`` is set
+     - ``registers``
+   * - ``c_meet_irq_clear``
+     - an APB write completing to IRQ_STATUS with a 1 in a bit whose event is set in
+       ``all_events`` in that cycle
+     - waived
+   * - ``c_meet_log_pop``
+     - ``csr_guard_log_pop`` while a report reaches the error log
+     - waived
+   * - ``c_meet_log_two``
+     - two or more reports to the error log in one cycle (``ing_guard_err_valid``,
+       ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
+       watchdog end, the accounting fault)
+     - ``random_errors``
+   * - ``c_link_ack_timer``
+     - an accepted acknowledge in a cycle in which ``timer_q`` has reached ``REPLAY_TIMEOUT``
+     - waived
+   * - ``c_link_nak_reading``
+     - an accepted NAK that starts a replay while a new flit read in that cycle or the two before
+       (``fbuf_egr_read_issue_s3``) has not left
+     - ``random_link``, ``nak_limit`` and others
+   * - ``c_link_nak_replay``
+     - an accepted NAK that starts a replay while ``replay_active_q`` is high
+     - ``replay_nak_during``
+   * - ``c_link_ack_past_replay``
+     - an accepted acknowledge during a replay that acknowledges the flit at ``replay_seq_q``
+     - ``ack`` (proof size)
+   * - ``c_link_nak_next_replay``
+     - an accepted NAK of ``next_seq_q`` during a replay
+     - waived
+   * - ``c_link_window_full``
+     - a replay that starts with ``window_q`` at ``REPLAY_DEPTH``
+     - ``random_link``
+   * - ``c_link_credits_replay``
+     - ``replay_active_q`` high with ``credit_q`` at 0
+     - ``replay_credits``, ``replay_nak_during``
+   * - ``c_link_ack_credit_read``
+     - an accepted acknowledge, a credit return and ``fbuf_egr_read_issue_s3`` in one cycle
+     - most tests
+   * - ``c_replay_nak``, ``c_replay_timer``
+     - ``egr_events.replay`` without and with ``egr_events.replay_timeout``
+     - ``replay_nak``, ``replay_timeout`` and others
+   * - ``c_error_<type>``
+     - a report of that type to the error log, one point for each of the 15 types
+     - see below
+   * - ``c_reset_first_xbar``
+     - a crossbar transfer in the first cycle with ``xbar_ready`` high after ``rst_n`` rose
+     - ``reset_first``, ``reset_traffic``
+   * - ``c_reset_first_apb``
+     - the setup phase of an APB access (``psel`` high, ``penable`` low) in that cycle
+     - ``reset_first``
+   * - ``c_reset_traffic``
+     - ``rst_n`` low after a cycle with a packet open on the link, a flit on the link or
+       ``xbar_valid`` high
+     - ``reset_traffic``
+   * - ``cg_charge_k.cp_k.k[i]``
+     - a charge with k = i, for i from 0 to q - 1
+     - k = 7 by ``credit_long`` and ``fairness``, the others by ``random``
+   * - ``cg_current_list.x_list_arrival``
+     - a selection from list i (``ebrr_alist_dequeue_list_s2``) without (``arrival[0]``) and
+       with (``arrival[1]``) an activation into that list in the same cycle, for each list i
+     - ``fairness``, ``random`` and others
+
+The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
+``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),
+``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
+and ``xoff`` (15). Types 7 (pointer), 8 (flowtab parity) and 14 (accounting) are waived.
+
+Seven points are waived, each with the test that would hit it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+     - Test that would hit it
+   * - ``c_error_pointer``
+     - no check in the design raises type 7
+     - none until a check raises it
+   * - ``c_error_flowtab_parity``
+     - the flow table cannot be damaged from the ports, and ``ro_cover`` is bound to ``ro_tm``
+       only
+     - the scheduler unit test (``tb_sched``, ``all``) injects and checks the report
+   * - ``c_error_accounting``
+     - the balance breaks only after a fault in the buffer's counters or links, which no test
+       places (the accounting proof covers the balance)
+     - a top-level test that forces the free count
+   * - ``c_link_ack_timer``
+     - no test times an acknowledge to the cycle in which the timer expires
+     - ``replay_timeout`` with the ACK held until exactly ``REPLAY_TIMEOUT`` cycles after the last
+       accepted one
+   * - ``c_link_nak_next_replay``
+     - no receiver in the tests NAKs the next new flit during a replay
+     - ``replay_nak_during`` with a NAK of the number after the last flit sent
+   * - ``c_meet_irq_clear``
+     - the tests write IRQ_STATUS only while no event is due
+     - ``registers`` clearing IRQ_STATUS.LINK while damaged acknowledges arrive every cycle
+   * - ``c_meet_log_pop``
+     - the tests pop the error log only while no error is reported
+     - ``registers`` popping the log while parity errors arrive every few cycles
+
 Not covered
 -----------
 
