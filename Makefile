@@ -40,21 +40,16 @@ test-sim:
 	  --define-prefix '$(SIM_DEFINE_PREFIX)' --jobs $(JOBS) --out $(BUILD)/tests \
 	  dv/tests/cases/unit.txt dv/tests/cases/regression.txt
 
-# the top-level testbench also builds and runs in Verilator, which later measures coverage
+# the top-level testbench also builds and runs in Verilator, in the build that coverage reuses
 test-verilator:
-	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  --top-module ro_tm_tb -f $(TB_F) -Mdir $(BUILD)/verilator -o ro_tm_tb >$(BUILD)/verilator.log 2>&1 \
-	  || { tail -40 $(BUILD)/verilator.log; exit 1; }
-	$(BUILD)/verilator/ro_tm_tb +TEST=smoke +SEED=1 | tee $(BUILD)/verilator_smoke.log | tail -3
-	grep -q '^TEST smoke PASSED' $(BUILD)/verilator_smoke.log
+	python3 scripts/coverage.py --smoke --jobs $(JOBS) --work $(BUILD)/coverage
 
 elab:
 	$(ELAB_RUN) -f $(RTL_F)
 
 # line and branch coverage of the RTL in Verilator over the unit and regression lists
 coverage:
-	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage
+	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage --order-from $(BUILD)/tests/seconds.txt
 
 # proofs at the proof size; .ci/run calls make -j4 formal
 FORMAL_TASKS := credit lists accounting top replay replay_copy secded

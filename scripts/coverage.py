@@ -6,6 +6,7 @@ import collections
 import concurrent.futures
 import os
 import re
+import resource
 import shlex
 import subprocess
 import sys
@@ -13,9 +14,9 @@ import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import TOP_MODULE, read_known, read_list  # noqa: E402
+from run_tests import TOP_FILELIST, TOP_MODULE, read_known, read_list  # noqa: E402
 
-BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+BUILD_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
                  "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 BRANCH_ARMS = ("if", "else", "elsif", "case")
 
@@ -83,6 +84,35 @@ def locate(entry):
         return
     entry["last"] += found[0] - first
     entry["first"] = found[0]
+
+
+def cover_name(point):
+    # a cover property by its label, a covergroup bin by group, point and bin
+    label = point.get("o") if point.get("t") == "user" else point.get("h", "")
+    return f"{os.path.basename(point.get('f', ''))}:{label}"
+
+
+def read_cover_waivers(path):
+    waivers = {}
+    if not os.path.exists(path):
+        sys.exit(f"no cover point waiver file {path}")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            name, _, reason = text.partition(" ")
+            if ":" not in name or not reason.strip():
+                sys.exit(f"{path}:{number}: expected 'file:point reason'")
+            waivers[name] = dict(reason=reason.strip(), where=f"{path}:{number}")
+    return waivers
+
+
+def write_covers(covers, waivers, path):
+    with open(path, "w") as handle:
+        for name in sorted(covers):
+            state = "hit" if covers[name] else ("waived" if name in waivers else "MISSED")
+            handle.write(f"{name} {covers[name]} {state}\n")
 
 
 def is_branch(point):
@@ -186,33 +216,78 @@ def write_uncovered(files, path):
                 handle.write(f"{name}:{number} {','.join(missed[number]):14} {code}\n")
 
 
+def run_timed(command, handle, cwd=None):
+    """Run one command with its output in handle: (exit code, CPU seconds of it and its children)."""
+    handle.write(shlex.join(command) + "\n")
+    handle.flush()
+    try:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd)
+    except OSError as error:
+        handle.write(f"{error}\n")
+        return -1, 0.0
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def build(target, args):
     filelist, top, size = target
     directory = os.path.join(args.work, f"{top}_{size}")
     log = directory + ".build.log"
-    threads = max(2, args.jobs // 2) if top == TOP_MODULE else args.build_threads
-    command = [args.verilator] + BUILD_OPTIONS + ["-j", str(threads), "--top-module", top,
+    command = [args.verilator] + BUILD_OPTIONS + ["-j", str(args.build_threads), "--top-module", top,
                                                   "-f", filelist, "-Mdir", directory, "-o", "sim"]
     if size == "proof":
         command.append("+define+RO_PROOF_SIZE")
+    make = ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(args.make_jobs)]
     start = time.time()
+    cpu = 0.0
     with open(log, "w") as handle:
-        handle.write(shlex.join(command) + "\n")
-        handle.flush()
-        try:
-            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-        except OSError as error:
-            handle.write(f"{error}\n")
-            code = -1
+        code, seconds = run_timed(command, handle)
+        cpu += seconds
+
+        # Verilator inlines every task call of a testbench into one coroutine, which no option splits.
+        # Files that large take gcc tens of minutes at -Os and under one at -O0, so they alone are
+        # compiled without optimization, and the design's evaluation keeps the default.
+        large = []
+        if code == 0:
+            large = sorted(name[:-len(".cpp")] + ".o" for name in os.listdir(directory)
+                           if name.endswith(".cpp") and os.path.getsize(os.path.join(directory, name)) > args.large_cpp)
+        if large:
+            # the precompiled header keeps the default flags, or the other files could not use it
+            code, seconds = run_timed(make + [f"V{top}__pch.h.fast.gch"], handle)
+            cpu += seconds
+        if code == 0 and large:
+            code, seconds = run_timed(make + [f"OPT_FAST={args.large_opt}", "VK_PCH_I_FAST="] + large, handle)
+            cpu += seconds
+        if code == 0:
+            code, seconds = run_timed(make, handle)
+            cpu += seconds
     executable = os.path.join(directory, "sim")
     ok = code == 0 and os.path.exists(executable)
-    print(f"{'BUILT' if ok else 'ERROR'} {top} {size} {time.time() - start:.0f}s" + ("" if ok else f" (log {log})"),
+    print(f"{'BUILT' if ok else 'ERROR'} {top} {size} {time.time() - start:.0f}s wall {cpu:.0f}s CPU"
+          + (f", {len(large)} large files at {args.large_opt}" if large else "") + ("" if ok else f" (log {log})"),
           flush=True)
     return executable if ok else None
 
 
+def run_name(entry):
+    return f"{entry['top']}.{entry['test']}.{entry['seed']}.{entry['size']}"
+
+
+def read_seconds(path):
+    # run times of the simulator's regression, used only to start the longest runs first
+    seconds = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2:
+                    seconds[words[0]] = float(words[1])
+    return seconds
+
+
 def run(run_entry, executable, args):
-    name = f"{run_entry['top']}.{run_entry['test']}.{run_entry['seed']}.{run_entry['size']}"
+    name = run_name(run_entry)
     log = os.path.join(args.work, "runs", name + ".log")
     data = os.path.join(args.work, "data", name + ".dat")
     if os.path.exists(data):
@@ -244,18 +319,37 @@ def main():
     parser.add_argument("lists", nargs="*", default=["dv/tests/cases/unit.txt", "dv/tests/cases/regression.txt"])
     parser.add_argument("--work", default="build/coverage")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers.txt")
     parser.add_argument("--known", default="dv/tests/cases/known_issues.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--min-lines", type=float, default=90.0)
     parser.add_argument("--min-branches", type=float, default=90.0)
     parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--build-threads", type=int, default=2, help="Verilator and make jobs of one build")
+    parser.add_argument("--large-cpp", type=int, default=4_000_000, help="bytes of a generated file compiled at --large-opt")
+    parser.add_argument("--large-opt", default="-O0")
+    parser.add_argument("--heavy", nargs="*", default=["tb_sched", "tb_fbuf"],
+                        help="unit testbenches whose full-size builds start right after the top level")
+    parser.add_argument("--order-from", default="", help="run times of an earlier regression, name and seconds a line")
+    parser.add_argument("--smoke", action="store_true", help="build the top level at full size and run smoke only")
     parser.add_argument("--report-only", action="store_true", help="measure the data of an earlier run again")
     args = parser.parse_args()
-    args.build_threads = 2 if args.jobs >= 2 else 1
+    args.build_threads = max(1, min(args.build_threads, args.jobs))
+    args.make_jobs = args.jobs if args.smoke else args.build_threads
+    wall_start = time.time()
 
     for folder in ("runs", "data"):
         os.makedirs(os.path.join(args.work, folder), exist_ok=True)
+
+    # the top-level build alone with one short run, so that the coverage target later reuses it
+    if args.smoke:
+        entry = dict(filelist=TOP_FILELIST, top=TOP_MODULE, test="smoke", seed="1", size="full")
+        name, ok, seconds, log, _ = run(entry, build((TOP_FILELIST, TOP_MODULE, "full"), args), args)
+        print(f"{'PASS' if ok else 'FAIL':5} {name} {seconds:.1f}s" + ("" if ok else f" (log {log})"))
+        print(f"{int(ok)} passed, {int(not ok)} failed")
+        return 0 if ok else 1
+
     runs = []
     for path in args.lists:
         runs += read_list(path)
@@ -266,24 +360,37 @@ def main():
     passed = failed = 0
 
     if not args.report_only:
+        # the longest chains first: the full-size heavy units, the top level, then the rest
         targets = sorted({(entry["filelist"], entry["top"], entry["size"]) for entry in runs},
-                         key=lambda target: (target[1] != TOP_MODULE, target))
+                         key=lambda target: (target[1:] != (TOP_MODULE, "full"),
+                                             target[1] not in args.heavy or target[2] != "full",
+                                             target[1] != TOP_MODULE,
+                                             target[1] not in args.heavy,
+                                             args.heavy.index(target[1]) if target[1] in args.heavy else 0,
+                                             target))
+        hints = read_seconds(args.order_from)
+        order = sorted(range(len(runs)), key=lambda index: -hints.get(run_name(runs[index]), 0.0))
         builds = max(1, args.jobs // args.build_threads)
-        outcomes = []
+        outcomes = {}
 
         # builds and runs overlap
         with concurrent.futures.ThreadPoolExecutor(max_workers=builds) as build_pool, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
             built = {target: build_pool.submit(build, target, args) for target in targets}
-            pending = [(entry, built[(entry["filelist"], entry["top"], entry["size"])]) for entry in runs]
             started = {}
-            while len(started) < len(pending):
-                for index, (entry, future) in enumerate(pending):
+            while len(started) < len(runs):
+                for index in order:
+                    entry = runs[index]
+                    future = built[(entry["filelist"], entry["top"], entry["size"])]
                     if index not in started and future.done():
                         started[index] = run_pool.submit(run, entry, future.result(), args)
                 time.sleep(0.2)
-            for index in range(len(pending)):
-                outcomes.append((pending[index][0], started[index].result()))
+            for index in range(len(runs)):
+                outcomes[index] = (runs[index], started[index].result())
+        outcomes = [outcomes[index] for index in range(len(runs))]
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        print(f"coverage: {time.time() - wall_start:.0f}s wall, {usage.ru_utime + usage.ru_stime:.0f}s CPU "
+              f"for builds and runs", flush=True)
 
         data = []
         for entry, (name, ok, seconds, log, data_file) in outcomes:
@@ -321,15 +428,28 @@ def main():
     for point, entry in hit_excluded:
         print(f"note: excluded point {point['f']}:{point['l']} {point_kind(point)} was hit ({entry['where']})")
 
-    # cover properties and covergroup bins of the checkers and testbenches
+    # cover properties and covergroup bins of the checkers, each summed over builds and runs
     covers = collections.Counter()
     for point in points:
-        if point.get("t") not in ("line", "branch"):
-            covers[(point.get("f", ""), point.get("l", ""), point.get("page", ""), point.get("o", ""))] += point["count"]
-    missed = [key for key, count in covers.items() if count == 0]
-    print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
-    for path, line, page, comment in sorted(missed):
-        problems.append(f"cover point never hit: {path}:{line} {page} {comment}")
+        if point.get("t") in ("user", "covergroup"):
+            covers[cover_name(point)] += point["count"]
+    waivers = read_cover_waivers(args.cover_waivers)
+    write_covers(covers, waivers, os.path.join(args.work, "cover_points.txt"))
+    if not covers:
+        problems.append("no cover point in the coverage data")
+    missed = sorted(name for name, count in covers.items() if count == 0 and name not in waivers)
+    waived = sorted(name for name, count in covers.items() if count == 0 and name in waivers)
+    print(f"cover points: {len(covers) - len(missed) - len(waived)} of {len(covers)} hit, "
+          f"{len(waived)} waived, {len(missed)} missed")
+    for name in waived:
+        print(f"waived cover point {name}: {waivers[name]['reason']}")
+    for name in missed:
+        problems.append(f"cover point never hit: {name}")
+    for name, entry in sorted(waivers.items()):
+        if name not in covers:
+            problems.append(f"{entry['where']}: no cover point {name}")
+        elif covers[name]:
+            print(f"note: waived cover point {name} was hit ({entry['where']})")
 
     if line_percent < args.min_lines:
         problems.append(f"line coverage {line_percent:.1f}% is below {args.min_lines:.0f}%")

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -175,12 +176,16 @@ def main():
         sys.exit("no row to run")
     os.makedirs(args.work, exist_ok=True)
 
+    start = time.time()
+
     # every test must pass on the unmutated design before a failure can count as a kill
     baseline = {}
     baseline_folder = os.path.join(args.work, "baseline")
     copy_design(args.root, baseline_folder)
-    for spec in sorted({" ".join(row_test(row).values()) for row in rows}):
-        passed, seconds, _, output = simulate(baseline_folder, parse_test(spec), args, None)
+    specs = sorted({" ".join(row_test(row).values()) for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda spec: simulate(baseline_folder, parse_test(spec), args, None), specs))
+    for spec, (passed, seconds, _, output) in zip(specs, results):
         if not passed:
             print(output[-2000:])
             sys.exit(f"unmutated design fails {spec}")
@@ -218,6 +223,8 @@ def main():
         write_statuses(table, lines, header, recorded)
     if dropped:
         print(f"line gone or no build, to be taken out of the table: {' '.join(dropped)}")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(rows)} rows: {time.time() - start:.0f}s wall, {usage.ru_utime + usage.ru_stime:.0f}s CPU")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

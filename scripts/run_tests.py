@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -90,14 +91,22 @@ def main():
     known = read_known(args.known)
 
     results = []
+    durations = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for outcome in pool.map(lambda run: run_one(run, args), runs):
             name, test, passed, seconds, measures, log = outcome
+            durations.append(f"{name} {seconds:.1f}\n")
             tag = "PASS" if passed else ("KNOWN" if test in known else "FAIL")
             print(f"{tag:5} {name} {seconds:.1f}s" + ("" if passed else f" (log {log})"), flush=True)
             for line in measures:
                 print(f"      {name}: {line}")
             results.append((test, passed))
+
+    with open(os.path.join(args.out, "seconds.txt"), "w") as handle:
+        handle.writelines(durations)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(runs)} runs: {time.time() - start:.0f}s wall, {usage.ru_utime + usage.ru_stime:.0f}s CPU")
 
     failed = sum(1 for test, passed in results if not passed and test not in known)
     known_failed = sum(1 for test, passed in results if not passed and test in known)
