@@ -577,7 +577,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
    * - ``c_reset_traffic``
      - ``rst_n`` low after a cycle with a packet open on the link, a flit on the link or
        ``xbar_valid`` high
-     - ``reset_traffic``
+     - ``reset_traffic``, ``headless``
    * - ``cg_charge_k.cp_k.k[i]``
      - a charge with k = i, for i from 0 to q - 1
      - k = 7 by ``credit_long`` and ``fairness``, the others by ``random``

@@ -376,3 +376,18 @@ the window with a model of their own. The cases run at both sizes.
    * - nak limit
      - the flit damaged on the wire at every arrival, ``NAK_LIMIT`` 2
      - the third replay refused, ``ERR_NAK_LIMIT`` logged and the link silent
+
+Coverage and CI
+---------------
+
+``make coverage`` measures line and branch coverage of the RTL and counts the cover points of the
+test plan in Verilator, over the unit and regression lists. The coverage notes in
+``dv/coverage`` describe the measurement, the exclusions and the waivers of cover points.
+
+``.ci/run`` installs the packages it needs, fails on a missing tool, and runs ``make ci`` (lint,
+test, elab, mutants and coverage) with ``JOBS`` set to the number of cores, then ``make formal``
+with as many proofs side by side as there are cores, at most four. A proof needs a core of its
+own because its time-out counts wall-clock seconds. The steps run in turn, and the first one that
+fails ends the run with a non-zero exit. The test, mutation and coverage runners print their wall
+and CPU time, and they and ``make formal`` close with ``N passed, N failed``. The requirements aim at half an hour for CI, and a CI run has 120 minutes.
+The coverage notes give the measured CPU time of every step and the estimate for 8 and 2 cores.
