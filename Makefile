@@ -6,7 +6,6 @@ include dv/murphi/model.mk
 BUILD ?= build
 JOBS ?= $(shell nproc)
 RTL_F := rtl/ro_tm.f
-TB_F := dv/tb/ro_tm_tb.f
 SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)

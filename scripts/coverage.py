@@ -216,12 +216,12 @@ def write_uncovered(files, path):
                 handle.write(f"{name}:{number} {','.join(missed[number]):14} {code}\n")
 
 
-def run_timed(command, handle, cwd=None):
+def run_timed(command, handle):
     """Run one command with its output in handle: (exit code, CPU seconds of it and its children)."""
     handle.write(shlex.join(command) + "\n")
     handle.flush()
     try:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd)
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
     except OSError as error:
         handle.write(f"{error}\n")
         return -1, 0.0
@@ -245,9 +245,8 @@ def build(target, args):
         code, seconds = run_timed(command, handle)
         cpu += seconds
 
-        # Verilator inlines every task call of a testbench into one coroutine, which no option splits.
-        # Files that large take gcc tens of minutes at -Os and under one at -O0, so they alone are
-        # compiled without optimization, and the design's evaluation keeps the default.
+        # A testbench's initial block with its tasks inlined becomes one coroutine that no option
+        # splits. Those files take gcc tens of minutes at -Os, so they alone are built at -O0.
         large = []
         if code == 0:
             large = sorted(name[:-len(".cpp")] + ".o" for name in os.listdir(directory)
