@@ -662,9 +662,9 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
 The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
 ``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),
 ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
-and ``xoff`` (15). Types 7 (pointer), 8 (flowtab parity) and 14 (accounting) are waived.
+and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
 
-Seven points are waived, each with the test that would hit it:
+Six points are waived, each with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -672,9 +672,6 @@ Seven points are waived, each with the test that would hit it:
    * - Point
      - Reason
      - Test that would hit it
-   * - ``c_error_pointer``
-     - no check in the design raises type 7
-     - none until a check raises it
    * - ``c_error_flowtab_parity``
      - the flow table cannot be damaged from the ports, and ``ro_cover`` is bound to ``ro_tm``
        only

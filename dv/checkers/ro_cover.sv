@@ -375,8 +375,6 @@ module ro_cover
   cover property (reported[ERR_ECC_CORRECTED]);
   c_error_ecc_uncorrectable :
   cover property (reported[ERR_ECC_UNCORRECTABLE]);
-  c_error_pointer :
-  cover property (reported[ERR_POINTER]);
   c_error_flowtab_parity :
   cover property (reported[ERR_FLOWTAB_PARITY]);
   c_error_stall :
