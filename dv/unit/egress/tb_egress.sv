@@ -206,6 +206,9 @@ module tb_egress;
   int lose_ack[int];
   int damage_ack_count;
   int first_copy_cycle;
+  seq_t copy_seqs[$];
+  int copy_cycles[$];
+  int new_cycles[$];
   int nak_cycle;
   int advance_cycle;
   int advance_at_copy;
@@ -279,6 +282,7 @@ module tb_egress;
           damage_plan.delete(int'(link_flit.seq));
         end
         frontier <= frontier + seq_t'(1);
+        new_cycles.push_back(cycle_count);
       end else begin
         if (!first_copy.exists(int'(link_flit.seq))) begin
           $error("seq %0d resent before it was sent", link_flit.seq);
@@ -297,6 +301,8 @@ module tb_egress;
           advance_at_copy  <= advance_cycle;
         end
         copy_count <= copy_count + 1;
+        copy_seqs.push_back(link_flit.seq);
+        copy_cycles.push_back(cycle_count);
       end
 
       // receiver rules of the specification
@@ -873,6 +879,231 @@ module tb_egress;
     start_receiver(20, 20);
   endtask
 
+  // acknowledges sent by hand in chosen cycles against a replay or the timer
+  task automatic manual_receiver();
+    @(negedge clk);
+    receiver_auto = 1'b0;
+    ack_queue.delete();
+    ack_valid = 1'b0;
+    ack = '0;
+    return_enable = 1'b1;
+    return_percent = 100;
+    issue_percent = 100;
+  endtask
+
+  // issue flits, wait until they are on the link and every credit is back
+  task automatic send_unacked(input int count);
+    source_limit  = issued_count + count;
+    source_enable = 1'b1;
+    while (issued_count != source_limit || expected_flits.size() != 0 || link_valid
+           || partner_held != 0) begin
+      @(negedge clk);
+    end
+    source_enable = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic expect_copies(input string what, input seq_t expected[$]);
+    if (copy_seqs != expected) begin
+      $error("%s: copies %p, expected %p", what, copy_seqs, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_seq_on_link(input seq_t seq);
+    while (!(link_valid && link_flit.seq == seq)) @(negedge clk);
+  endtask
+
+  task automatic ack_timing_test();
+    seq_t first;
+    seq_t expected[$];
+    int count;
+    int nak_at;
+    int new_before;
+    clear_faults();
+    cfg.replay_timeout = LIMIT_W'(400);
+    cfg.nak_limit = 8'd8;
+    manual_receiver();
+    count = REPLAY_DEPTH < 4 ? REPLAY_DEPTH : 4;
+
+    // NAK of s, then an ACK past s in the next cycle: the copy of s is read in the ACK's cycle
+    // and leaves, then the replay goes on after the ACK
+    first = frontier;
+    send_unacked(count);
+    copy_seqs.delete();
+    mark_counts();
+    send_ack(1'b1, first, 1'b0);
+    send_ack(1'b0, first + seq_t'(1), 1'b0);
+    repeat (count + 10) @(negedge clk);
+    expected = {first};
+    for (int i = 2; i < count; i++) expected.push_back(first + seq_t'(i));
+    expect_copies("ack past the replay start", expected);
+    send_ack(1'b0, first + seq_t'(count - 1), 1'b0);
+    repeat (4) @(negedge clk);
+    expect_counts("ack past the replay start", 1, 0, 1);
+
+    // an ACK of every flit in the cycle of the first replay read ends the replay, and the new
+    // flits waiting behind it follow the copy without a gap
+    first = frontier;
+    send_unacked(count);
+    copy_seqs.delete();
+    new_cycles.delete();
+    copy_cycles.delete();
+    mark_counts();
+    send_ack(1'b1, first, 1'b0);
+    source_limit  = issued_count + 2;
+    source_enable = 1'b1;
+    send_ack(1'b0, first + seq_t'(count - 1), 1'b0);
+    repeat (12) @(negedge clk);
+    source_enable = 1'b0;
+    expect_copies("ack of all during a replay", '{first});
+    if (new_cycles.size() != 2 || copy_cycles.size() != 1 || new_cycles[0] != copy_cycles[0] + 1)
+    begin
+      $error("ack of all during a replay: copy in %p, new flits in %p", copy_cycles, new_cycles);
+      errors++;
+    end
+    send_ack(1'b0, frontier - seq_t'(1), 1'b0);
+    repeat (4) @(negedge clk);
+    expect_counts("ack of all during a replay", 1, 0, 1);
+
+    // NAK while two new flits are read: both leave first, the first copy six cycles after the NAK
+    first = frontier;
+    send_unacked(1);
+    copy_seqs.delete();
+    copy_cycles.delete();
+    new_cycles.delete();
+    mark_counts();
+    source_limit  = issued_count + 2;
+    source_enable = 1'b1;
+    @(negedge clk);
+    nak_at = cycle_count;
+    send_ack(1'b1, first, 1'b0);
+    repeat (12) @(negedge clk);
+    source_enable = 1'b0;
+    expect_copies("nak with two new flits", '{first, first + seq_t'(1), first + seq_t'(2)});
+    if (new_cycles.size() != 2 || copy_cycles.size() != 3 || copy_cycles[0] != nak_at + 6
+        || new_cycles[1] >= copy_cycles[0]) begin
+      $error("nak with two new flits: NAK in %0d, new flits in %p, copies in %p", nak_at,
+             new_cycles, copy_cycles);
+      errors++;
+    end
+    send_ack(1'b0, frontier - seq_t'(1), 1'b0);
+    repeat (4) @(negedge clk);
+    expect_counts("nak with two new flits", 1, 0, 1);
+
+    // The timer counts from the cycle a flit is on the link. An ACK in the cycle in which the
+    // count reaches REPLAY_TIMEOUT is taken and no replay starts. One cycle later the timer
+    // has expired, and a repeated ACK of o-1 in the expiry cycle does not stop it.
+    cfg.replay_timeout = LIMIT_W'(64);
+    first = frontier;
+    copy_seqs.delete();
+    mark_counts();
+    source_limit  = issued_count + 1;
+    source_enable = 1'b1;
+    wait_seq_on_link(first);
+    source_enable = 1'b0;
+    repeat (64) @(negedge clk);
+    send_ack(1'b0, first, 1'b0);
+    repeat (10) @(negedge clk);
+    expect_copies("ack as the timer expires", '{});
+    expect_counts("ack as the timer expires", 0, 0, 0);
+
+    first = frontier;
+    mark_counts();
+    source_limit  = issued_count + 1;
+    source_enable = 1'b1;
+    wait_seq_on_link(first);
+    source_enable = 1'b0;
+    repeat (65) @(negedge clk);
+    send_ack(1'b0, first, 1'b0);
+    repeat (10) @(negedge clk);
+    expect_copies("ack after the timer expired", '{first});
+    expect_counts("ack after the timer expired", 1, 1, 0);
+
+    first = frontier;
+    copy_seqs.delete();
+    mark_counts();
+    source_limit  = issued_count + 1;
+    source_enable = 1'b1;
+    wait_seq_on_link(first);
+    source_enable = 1'b0;
+    repeat (64) @(negedge clk);
+    send_ack(1'b0, first - seq_t'(1), 1'b0);
+    repeat (10) @(negedge clk);
+    expect_copies("repeated ack as the timer expires", '{first});
+    expect_counts("repeated ack as the timer expires", 1, 1, 0);
+    send_ack(1'b0, first, 1'b0);
+    repeat (4) @(negedge clk);
+
+    cfg.replay_timeout = LIMIT_W'(200);
+    start_receiver(20, 20);
+  endtask
+
+  // NAK 0 as the first acknowledge after reset. The repeat number holds 0 out of reset, which
+  // must not make this a replay in a row, so NAK_LIMIT 0 refuses it and 1 lets it start.
+  task automatic first_nak_test(input logic [7:0] limit);
+    int count;
+    int limit_reports;
+    logic [15:0] limit_info;
+    seq_t expected[$];
+    exact_credit = 1'b0;
+    cfg.nak_limit = limit;
+    cfg.replay_timeout = LIMIT_W'(400);
+    manual_receiver();
+    count = REPLAY_DEPTH < 4 ? REPLAY_DEPTH : 4;
+    send_unacked(count);
+    copy_seqs.delete();
+    mark_counts();
+    limit_reports = 0;
+    limit_info = '1;
+    send_ack(1'b1, '0, 1'b0);
+    repeat (count + 12) begin
+      if (egr_guard_err_valid && egr_guard_err.err_type == ERR_NAK_LIMIT) begin
+        limit_reports++;
+        limit_info = egr_guard_err.info;
+      end
+      @(negedge clk);
+    end
+    if (limit == 0) begin
+      expect_copies("first NAK, NAK_LIMIT 0", '{});
+      expect_counts("first NAK, NAK_LIMIT 0", 0, 0, 1);
+      if (limit_reports != 1 || limit_info != '0 || !egr_csr_fatal_link) begin
+        $error("first NAK, NAK_LIMIT 0: %0d limit reports, information %0d, fatal %0b",
+               limit_reports, limit_info, egr_csr_fatal_link);
+        errors++;
+      end
+    end else begin
+      for (int i = 0; i < count; i++) expected.push_back(seq_t'(i));
+      expect_copies("first NAK, NAK_LIMIT 1", expected);
+      expect_counts("first NAK, NAK_LIMIT 1", 1, 0, 1);
+      if (limit_reports != 0 || egr_csr_fatal_link) begin
+        $error("first NAK, NAK_LIMIT 1: %0d limit reports, fatal %0b", limit_reports,
+               egr_csr_fatal_link);
+        errors++;
+      end
+    end
+    exact_credit = 1'b1;
+  endtask
+
+  // reset the unit in an idle moment, with the receiver starting again from sequence number 0
+  task automatic restart_unit();
+    source_enable = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    receiver_expected = '0;
+    accepted_count = 0;
+    issued_flits.delete();
+    expected_flits.delete();
+    nak_pending = 1'b0;
+    ack_queue.delete();
+    last_due = 0;
+    source_limit = 1 << 30;
+    return_enable = 1'b0;
+    cfg = '0;
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
   // Double errors in the data of one copy and in the flow and stomp bits of the next: both go
   // out as stomped tails with a good crc, the receiver takes them and the link carries on.
   task automatic broken_copy_test();
@@ -899,7 +1130,7 @@ module tb_egress;
     wait_link_seq(target + seq_t'(1));
     u_dut.u_replay_side.flip_bit(slot + 1'b1, 0);
     u_dut.u_replay_side.flip_bit(slot + 1'b1, 3);
-    stored_flow[int'(target+seq_t'(1))] = first_copy[int'(target+seq_t'(1))].flow ^ flow_t'(1);
+    stored_flow[int'(seq_t'(target + seq_t'(1)))] = first_copy[int'(seq_t'(target + seq_t'(1)))].flow ^ flow_t'(1);
     send_burst("broken copy", 0);
     expect_counts("broken copy", 1, 0, 1);
     if (broken_count - mark_broken != 2 || uncorrectable_count - mark_uncorrectable != 2
@@ -1378,6 +1609,11 @@ module tb_egress;
     rst_n = 1'b1;
     @(negedge clk);
 
+    first_nak_test(8'd0);
+    restart_unit();
+    first_nak_test(8'd1);
+    restart_unit();
+
     // nothing counted at the first edge out of reset
     if (flit_sent_count != 0 || pkt_sent_count != 0 || stomp_sent_count != 0 || nak_count != 0 ||
         damaged_count != 0 || replay_count != 0 || timeout_count != 0 || corrected_count != 0 ||
@@ -1494,6 +1730,7 @@ module tb_egress;
     end
 
     replay_tests();
+    ack_timing_test();
     guard_test();
     broken_copy_test();
     nak_limit_test();
