@@ -261,6 +261,18 @@ is high while both a credit and a window slot are free, and is computed from reg
 CRC of the specification is computed in the egress cycle as one XOR tree. Acknowledges are checked
 against their CRC-8, and a damaged one is dropped.
 
+An acknowledge is checked and taken in the cycle in which it is on the port. In that cycle it
+moves the oldest unacknowledged number o and the window, restarts the timer, starts a replay,
+applies the NAK limit and is logged. The limit compare is made for both outcomes from registers
+(a repeat of the held number and a first replay), and the acknowledge only selects between them.
+The replay pointer takes the acknowledge one cycle later, to keep the pointer select and its
+compare with n off the path from the ack port. ``replay_seq_q`` holds the pointer as the replay
+reads left it, and the pointer in use is o in the cycle after a replay start (a NAK leaves o at its
+number and a timer expiry leaves o as it is), o when an acknowledge has passed the held pointer,
+and the held pointer otherwise. A replay ends when the pointer after the cycle's read reaches n, or
+when the acknowledge of the cycle covers every numbered flit. Every cycle seen at the ports is the
+one the specification gives.
+
 Guard and registers
 -------------------
 

@@ -83,19 +83,22 @@ module ro_egress
   logic ack_advance;
   logic nak_accept;
   logic ack_taken;
+  logic ack_covers_all;
   window_t acked_count;
 
   // replay control
   logic replay_active_q;
   logic replay_active_d;
   seq_t replay_seq_q;
-  seq_t replay_seq_d;
-  logic replay_seq_en;
+  seq_t replay_seq;
+  seq_t replay_seq_next;
+  logic replay_behind;
   logic replay_read_s3;
-  logic replay_skip;
   logic replay_start;
   logic start_request;
+  logic nak_start;
   seq_t start_seq;
+  logic same_start;
 
   timer_t timer_q;
   timer_t timer_d;
@@ -106,6 +109,8 @@ module ro_egress
   repeat_t repeat_count_q;
   repeat_t repeat_count_d;
   logic repeat_en;
+  logic limit_if_repeat;
+  logic limit_if_first;
   logic limit_exceeded;
   logic fatal_q;
 
@@ -205,6 +210,10 @@ module ro_egress
   assign oldest_seq_en = ack_taken;
   assign oldest_seq_d = oldest_seq_q + seq_t'(acked_count);
 
+  // compared with n directly, so that the end of a replay does not wait for oldest_seq_d
+  assign ack_covers_all = (ack_advance && (ack.seq == next_seq_q - seq_t'(1)))
+      || (nak_accept && (ack.seq == next_seq_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest_seq_q <= '0;
@@ -240,32 +249,28 @@ module ro_egress
   end
 
   // replay start, a NAK first
-  always_comb begin
-    start_request = 1'b0;
-    start_seq = oldest_seq_q;
-    if (nak_accept && (ack.seq != next_seq_q)) begin
-      start_request = 1'b1;
-      start_seq = ack.seq;
-    end else if (timer_expired) begin
-      start_request = 1'b1;
-    end
-  end
+  assign nak_start = nak_accept && (ack.seq != next_seq_q);
+  assign start_request = nak_start || timer_expired;
+  assign start_seq = nak_start ? ack.seq : oldest_seq_q;
 
   // replays in a row from one sequence number, whatever started them
+  assign same_start = (repeat_count_q != '0)
+      && (nak_start ? (ack.seq == repeat_seq_q) : (oldest_seq_q == repeat_seq_q));
+
   always_comb begin
     repeat_count_d = repeat_count_q;
     if (ack_advance) begin
       repeat_count_d = '0;
     end else if (start_request) begin
-      if ((repeat_count_q != '0) && (repeat_seq_q == start_seq)) begin
-        repeat_count_d = repeat_count_q + repeat_t'(1);
-      end else begin
-        repeat_count_d = repeat_t'(1);
-      end
+      repeat_count_d = same_start ? repeat_count_q + repeat_t'(1) : repeat_t'(1);
     end
   end
 
-  assign limit_exceeded = start_request && !fatal_q && (repeat_count_d > repeat_t'(cfg.nak_limit));
+  // both outcomes of the limit compare come from registers, the acknowledge only selects
+  assign limit_if_repeat = repeat_count_q + repeat_t'(1) > repeat_t'(cfg.nak_limit);
+  assign limit_if_first = cfg.nak_limit == '0;
+  assign limit_exceeded = start_request && !fatal_q
+      && (same_start ? limit_if_repeat : limit_if_first);
   assign replay_start = start_request && !fatal_q && !limit_exceeded;
   assign repeat_en = (ack_advance || start_request) && !fatal_q;
 
@@ -287,28 +292,21 @@ module ro_egress
     end
   end
 
+  // The replay pointer takes the acknowledges of the previous cycle only here, to keep them off
+  // the path from the ack port. A start begins at o, which the NAK or the timer left at the start
+  // number, and a pointer that an acknowledge has passed moves up to o.
+  assign replay_behind = seq_t'(replay_seq_q - oldest_seq_q) > seq_t'(next_seq_q - oldest_seq_q);
+  assign replay_seq = (replay_start_q || replay_behind) ? oldest_seq_q : replay_seq_q;
+
   // The first replay read waits until no buffer flit is in s4 or s5, because the s5 flit writes
   // the single-port replay RAM and both must be numbered before the replay end is known.
   assign replay_read_s3 = replay_active_q && !fatal_q && (credit_q != '0) && !issue_s4_q
-      && !issue_s5_q && (replay_seq_q != next_seq_q);
+      && !issue_s5_q && (replay_seq != next_seq_q);
 
-  // an acknowledge past the replay pointer moves it to the oldest unacknowledged flit
-  assign replay_skip = replay_active_q && ack_taken && (acked_count > window_t'(replay_seq_q - oldest_seq_q));
+  assign replay_seq_next = replay_seq + seq_t'(replay_read_s3);
 
-  always_comb begin
-    replay_seq_d = replay_seq_q;
-    if (replay_start) begin
-      replay_seq_d = start_seq;
-    end else if (replay_skip) begin
-      replay_seq_d = oldest_seq_d;
-    end else if (replay_read_s3) begin
-      replay_seq_d = replay_seq_q + seq_t'(1);
-    end
-  end
-
-  assign replay_seq_en = replay_start || replay_skip || replay_read_s3;
   assign replay_active_d = !fatal_q && !limit_exceeded
-      && (replay_start || (replay_active_q && (replay_seq_d != next_seq_q)));
+      && (replay_start || (replay_active_q && (replay_seq_next != next_seq_q) && !ack_covers_all));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,14 +319,14 @@ module ro_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_seq_q <= '0;
-    end else if (replay_seq_en) begin
-      replay_seq_q <= replay_seq_d;
+    end else if (replay_active_q) begin
+      replay_seq_q <= replay_seq_next;
     end
   end
 
   // replay buffer, written with each new flit in s5 and read only while replaying
   assign ram_ce = fbuf_egr_flit_valid_s5 || replay_read_s3;
-  assign ram_addr = fbuf_egr_flit_valid_s5 ? slot_t'(next_seq_q) : slot_t'(replay_seq_q);
+  assign ram_addr = fbuf_egr_flit_valid_s5 ? slot_t'(next_seq_q) : slot_t'(replay_seq);
 
   assign write_fields_s5 = '{
           flow : fbuf_egr_flit_s5.flow,
@@ -403,7 +401,7 @@ module ro_egress
 
   always_ff @(posedge clk) begin
     if (replay_read_s3) begin
-      replay_seq_s4_q <= replay_seq_q;
+      replay_seq_s4_q <= replay_seq;
     end
   end
 

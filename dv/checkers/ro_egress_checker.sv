@@ -8,7 +8,9 @@ module ro_egress_checker
     input seq_t                           next_seq_q,
     input seq_t                           oldest_seq_q,
     input logic                           replay_active_q,
+    input logic                           replay_start_q,
     input seq_t                           replay_seq_q,
+    input seq_t                           replay_seq,
     input logic                           replay_read_s3,
     input logic                           replay_valid_s4_q,
     input logic       [      NUM_WORDS:0] word_uncorrectable_s4,
@@ -39,12 +41,15 @@ module ro_egress_checker
   logic broken_q;
   logic fields_broken_s5_q;
   logic fields_broken_q;
+  seq_t oldest_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_history_q <= '0;
+      oldest_last_q   <= '0;
     end else begin
       issue_history_q <= {issue_history_q[0], fbuf_egr_read_issue_s3};
+      oldest_last_q   <= oldest_seq_q;
     end
   end
 
@@ -155,7 +160,17 @@ module ro_egress_checker
 
   a_replay_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    replay_active_q |-> seq_t'(replay_seq_q - oldest_seq_q) <= sent_count);
+    replay_active_q |-> seq_t'(replay_seq - oldest_seq_q) <= sent_count);
+
+  a_replay_read_unacked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_read_s3 |-> seq_t'(replay_seq - oldest_seq_q) < sent_count);
+
+  // the held pointer lies in the window of the previous cycle, before its acknowledges
+  a_replay_pointer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_active_q && !replay_start_q |->
+      seq_t'(replay_seq_q - oldest_last_q) <= seq_t'(next_seq_q - oldest_last_q));
 
   // every buffer flit in s5 leaves on the next cycle
   a_flit_sent :
@@ -205,7 +220,9 @@ bind ro_egress ro_egress_checker u_egress_checker (
     .next_seq_q            (next_seq_q),
     .oldest_seq_q          (oldest_seq_q),
     .replay_active_q       (replay_active_q),
+    .replay_start_q        (replay_start_q),
     .replay_seq_q          (replay_seq_q),
+    .replay_seq            (replay_seq),
     .replay_read_s3        (replay_read_s3),
     .replay_valid_s4_q     (replay_valid_s4_q),
     .word_uncorrectable_s4 (word_uncorrectable_s4),

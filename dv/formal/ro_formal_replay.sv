@@ -17,8 +17,10 @@ module ro_formal_replay
     input logic                   fatal_q,
     input seq_t                   next_seq_q,
     input seq_t                   oldest_seq_q,
-    input seq_t                   replay_seq_q,
+    input seq_t                   replay_seq,
     input logic                   replay_active_q,
+    input logic                   replay_start_q,
+    input seq_t                   replay_seq_q,
     input logic                   write_valid_s5,
     input logic      [DATA_W-1:0] write_data_s5,
     input logic      [ SideW-1:0] write_side_s5,
@@ -194,7 +196,10 @@ module ro_formal_replay
       assert (!replay_active_q || replay_on_q);
       assert (fatal_q || replay_active_q == replay_on_q);
       if (replay_active_q) begin
-        assert (replay_seq_q == replay_next_q);
+        assert (replay_seq == replay_next_q);
+      end
+      if (replay_active_q && !replay_start_q) begin
+        assert (32'(seq_t'(next_seq_q - replay_seq_q)) <= REPLAY_DEPTH + 1);
       end
     end
   end
@@ -218,8 +223,10 @@ bind ro_egress ro_formal_replay #(
     .fatal_q        (fatal_q),
     .next_seq_q     (next_seq_q),
     .oldest_seq_q   (oldest_seq_q),
-    .replay_seq_q   (replay_seq_q),
+    .replay_seq     (replay_seq),
     .replay_active_q(replay_active_q),
+    .replay_start_q (replay_start_q),
+    .replay_seq_q   (replay_seq_q),
     .write_valid_s5 (fbuf_egr_flit_valid_s5),
     .write_data_s5  (fbuf_egr_flit_s5.data),
     .write_side_s5  (write_side_s5),
