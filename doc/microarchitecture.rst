@@ -273,6 +273,16 @@ and the held pointer otherwise. A replay ends when the pointer after the cycle's
 when the acknowledge of the cycle covers every numbered flit. Every cycle seen at the ports is the
 one the specification gives.
 
+The replay copies are held in a single-port store, written with each new flit in s5 and read only
+while a replay runs. The 256 data bits of a copy are one ``fakeram7_64x256`` behind ``ro_ram_sp``.
+The four data check bytes, the check byte of the fields and the fields (52 bits at full size) are
+flops behind a second ``ro_ram_sp`` with the same address and enables, so both are read in the
+same cycle. A replay read is issued in s3, its data and check bits are corrected in s4 and the flit
+is put together with its CRC in s5, so a copy leaves 3 cycles after its read, like a buffer flit.
+The first replay read waits until no new flit is in s4 or s5, which puts the first replayed flit on
+the link at most 6 cycles after the NAK. The write of a new flit never waits, because no new flit
+is read while a replay runs and a replay read never meets a new flit in s5.
+
 Guard and registers
 -------------------
 

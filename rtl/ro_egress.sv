@@ -341,23 +341,23 @@ module ro_egress
       .check(write_side_s5.fields_check)
   );
 
-  // one 64-bit column per data word keeps each array within the flop limit
-  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_data_column
+  // data in the macro, check bits and fields in flops beside it
+  ro_ram_sp #(
+      .DEPTH(REPLAY_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_replay_data (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (fbuf_egr_flit_valid_s5),
+      .addr (ram_addr),
+      .wdata(fbuf_egr_flit_s5.data),
+      .rdata(read_data_s4)
+  );
+
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : g_data_word
     ro_secded_enc u_enc (
         .data (fbuf_egr_flit_s5.data[word*WORD_W+:WORD_W]),
         .check(write_side_s5.data_check[word])
-    );
-
-    ro_ram_sp #(
-        .DEPTH(REPLAY_DEPTH),
-        .WIDTH(WORD_W)
-    ) u_replay_data (
-        .clk  (clk),
-        .ce   (ram_ce),
-        .we   (fbuf_egr_flit_valid_s5),
-        .addr (ram_addr),
-        .wdata(fbuf_egr_flit_s5.data[word*WORD_W+:WORD_W]),
-        .rdata(read_data_s4[word*WORD_W+:WORD_W])
     );
 
     ro_secded_dec u_dec (
