@@ -305,3 +305,97 @@ STATUS.FATAL_LINK is the egress's fatal flag, set in the cycle after the NAK lim
 held until reset. IRQ_STATUS.FATAL is set when either fatal status bit rises. QUARANTINE_FLOW reads
 the scheduler's registered lowest held flow. A QUARANTINE_RELEASE write reaches the scheduler as a
 one-cycle request in the cycle in which ``pready`` is high.
+
+Storage
+-------
+
+The table lists every array of more than 4,096 bits at full size. Smaller arrays, and every array
+of the proof size, are flops. The platform's macros have either one port that reads or writes
+(``fakeram7``) or one read and one write port (``fakeregfile``), and both give the read data in the
+cycle after the address. An array stays in flops only where it needs more ports than that or its
+data in the cycle of the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Unit
+     - Size
+     - Ports
+     - Held in
+     - Reason for flops
+   * - buffer banks (four)
+     - ``ro_fbuf``
+     - 256 x 288 each
+     - one read or write
+     - ``fakeram7_256x256`` and ``fakeram7_256x32`` per bank
+     -
+   * - credit C
+     - ``ro_flowtab``
+     - 512 x 14
+     - 1 read, 1 write
+     - one ``fakeregfile_128x64``
+     -
+   * - phi
+     - ``ro_flowtab``
+     - 512 x 13
+     - 1 read, 1 write
+     - one ``fakeregfile_128x64``
+     -
+   * - EC (two copies)
+     - ``ro_flowtab``
+     - 512 x 17 each
+     - 1 read, 1 write each
+     - two ``fakeregfile_128x64`` per copy
+     -
+   * - replay data
+     - ``ro_egress``
+     - 64 x 256
+     - one read or write
+     - one ``fakeram7_64x256``
+     -
+   * - flit link (next, next is last)
+     - ``ro_fbuf``
+     - 1,024 x 11
+     - 2 reads, 1 write
+     - flops, four slices
+     - two reads, data in the address cycle
+   * - packet link
+     - ``ro_fbuf``
+     - 1,024 x 11
+     - 1 read, 1 write
+     - flops, four slices
+     - data in the address cycle
+   * - packet queue head
+     - ``ro_fbuf``
+     - 512 x 11
+     - 1 read, 2 writes
+     - flops, two slices
+     - two writes, data in the address cycle
+   * - packet queue tail
+     - ``ro_fbuf``
+     - 512 x 10
+     - 2 reads, 1 write
+     - flops, two slices
+     - two reads, data in the address cycle
+   * - configured quanta
+     - ``ro_flowtab``
+     - 512 x 12
+     - 3 reads, 1 write
+     - flops, banks
+     - three reads (activation, selection, APB) in the address cycle, reset value
+   * - per-flow buffer counts
+     - ``ro_ingress``
+     - 512 x 11
+     - 4 reads, 3 writes
+     - flops, banks
+     - three updates and the cap sweep in one cycle, reset to 0
+   * - active-list next pointers
+     - ``ro_alist``
+     - 512 x 9
+     - 1 read, 2 writes
+     - flops, banks
+     - two writes, data in the address cycle
+
+The check bits and fields of the replay copies (64 x 52) are flops beside the replay data macro,
+addressed and enabled with it.
