@@ -93,6 +93,9 @@ module ro_egress
   seq_t replay_seq;
   seq_t replay_seq_next;
   logic replay_behind;
+  logic replay_from_oldest;
+  logic replay_at_end;
+  logic replay_at_last;
   logic replay_read_s3;
   logic replay_start;
   logic start_request;
@@ -294,19 +297,27 @@ module ro_egress
 
   // The replay pointer takes the acknowledges of the previous cycle only here, to keep them off
   // the path from the ack port. A start begins at o, which the NAK or the timer left at the start
-  // number, and a pointer that an acknowledge has passed moves up to o.
-  assign replay_behind = seq_t'(replay_seq_q - oldest_seq_q) > seq_t'(next_seq_q - oldest_seq_q);
-  assign replay_seq = (replay_start_q || replay_behind) ? oldest_seq_q : replay_seq_q;
+  // number, and a pointer that an acknowledge has passed moves up to o. The held pointer lies at
+  // most REPLAY_DEPTH behind o, and never ahead of n, so one subtraction tells which.
+  assign replay_behind = seq_t'(oldest_seq_q - replay_seq_q - seq_t'(1)) < seq_t'(REPLAY_DEPTH);
+  assign replay_from_oldest = replay_start_q || replay_behind;
+  assign replay_seq = replay_from_oldest ? oldest_seq_q : replay_seq_q;
+
+  // both candidates compared with n and n-1 beside the select
+  assign replay_at_end = replay_from_oldest ? (oldest_seq_q == next_seq_q)
+      : (replay_seq_q == next_seq_q);
+  assign replay_at_last = replay_from_oldest ? (oldest_seq_q == next_seq_q - seq_t'(1))
+      : (replay_seq_q == next_seq_q - seq_t'(1));
 
   // The first replay read waits until no buffer flit is in s4 or s5, because the s5 flit writes
   // the single-port replay RAM and both must be numbered before the replay end is known.
   assign replay_read_s3 = replay_active_q && !fatal_q && (credit_q != '0) && !issue_s4_q
-      && !issue_s5_q && (replay_seq != next_seq_q);
+      && !issue_s5_q && !replay_at_end;
 
   assign replay_seq_next = replay_seq + seq_t'(replay_read_s3);
 
-  assign replay_active_d = !fatal_q && !limit_exceeded
-      && (replay_start || (replay_active_q && (replay_seq_next != next_seq_q) && !ack_covers_all));
+  assign replay_active_d = !fatal_q && !limit_exceeded && (replay_start
+      || (replay_active_q && !(replay_read_s3 ? replay_at_last : replay_at_end) && !ack_covers_all));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
