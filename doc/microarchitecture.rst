@@ -277,6 +277,28 @@ is high while both a credit and a window slot are free, and is computed from reg
 CRC of the specification is computed in the egress cycle as one XOR tree. Acknowledges are checked
 against their CRC-8, and a damaged one is dropped.
 
+An acknowledge is checked and taken in the cycle in which it is on the port. In that cycle it
+moves the oldest unacknowledged number o and the window, restarts the timer, starts a replay,
+applies the NAK limit and is logged. The limit compare is made for both outcomes from registers
+(a repeat of the held number and a first replay), and the acknowledge only selects between them.
+The replay pointer takes the acknowledge one cycle later, to keep the pointer select and its
+compare with n off the path from the ack port. ``replay_seq_q`` holds the pointer as the replay
+reads left it, and the pointer in use is o in the cycle after a replay start (a NAK leaves o at its
+number and a timer expiry leaves o as it is), o when an acknowledge has passed the held pointer,
+and the held pointer otherwise. A replay ends when the pointer after the cycle's read reaches n, or
+when the acknowledge of the cycle covers every numbered flit. Every cycle seen at the ports is the
+one the specification gives.
+
+The replay copies are held in a single-port store, written with each new flit in s5 and read only
+while a replay runs. The 256 data bits of a copy are one ``fakeram7_64x256`` behind ``ro_ram_sp``.
+The four data check bytes, the check byte of the fields and the fields (52 bits at full size) are
+flops behind a second ``ro_ram_sp`` with the same address and enables, so both are read in the
+same cycle. A replay read is issued in s3, its data and check bits are corrected in s4 and the flit
+is put together with its CRC in s5, so a copy leaves 3 cycles after its read, like a buffer flit.
+The first replay read waits until no new flit is in s4 or s5, which puts the first replayed flit on
+the link at most 6 cycles after the NAK. The write of a new flit never waits, because no new flit
+is read while a replay runs and a replay read never meets a new flit in s5.
+
 Guard and registers
 -------------------
 
@@ -302,3 +324,97 @@ STATUS.FATAL_LINK is the egress's fatal flag, set in the cycle after the NAK lim
 held until reset. IRQ_STATUS.FATAL is set when either fatal status bit rises. QUARANTINE_FLOW reads
 the scheduler's registered lowest held flow. A QUARANTINE_RELEASE write reaches the scheduler as a
 one-cycle request in the cycle in which ``pready`` is high.
+
+Storage
+-------
+
+The table lists every array of more than 4,096 bits at full size. Smaller arrays, and every array
+of the proof size, are flops. The platform's macros have either one port that reads or writes
+(``fakeram7``) or one read and one write port (``fakeregfile``), and both give the read data in the
+cycle after the address. An array stays in flops only where it needs more ports than that or its
+data in the cycle of the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Unit
+     - Size
+     - Ports
+     - Held in
+     - Reason for flops
+   * - buffer banks (four)
+     - ``ro_fbuf``
+     - 256 x 288 each
+     - one read or write
+     - ``fakeram7_256x256`` and ``fakeram7_256x32`` per bank
+     -
+   * - credit C
+     - ``ro_flowtab``
+     - 512 x 14
+     - 1 read, 1 write
+     - one ``fakeregfile_128x64``
+     -
+   * - phi
+     - ``ro_flowtab``
+     - 512 x 13
+     - 1 read, 1 write
+     - one ``fakeregfile_128x64``
+     -
+   * - EC (two copies)
+     - ``ro_flowtab``
+     - 512 x 17 each
+     - 1 read, 1 write each
+     - two ``fakeregfile_128x64`` per copy
+     -
+   * - replay data
+     - ``ro_egress``
+     - 64 x 256
+     - one read or write
+     - one ``fakeram7_64x256``
+     -
+   * - flit link (next, next is last)
+     - ``ro_fbuf``
+     - 1,024 x 11
+     - 2 reads, 1 write
+     - flops, four slices
+     - two reads, data in the address cycle
+   * - packet link
+     - ``ro_fbuf``
+     - 1,024 x 11
+     - 1 read, 1 write
+     - flops, four slices
+     - data in the address cycle
+   * - packet queue head
+     - ``ro_fbuf``
+     - 512 x 11
+     - 1 read, 2 writes
+     - flops, two slices
+     - two writes, data in the address cycle
+   * - packet queue tail
+     - ``ro_fbuf``
+     - 512 x 10
+     - 2 reads, 1 write
+     - flops, two slices
+     - two reads, data in the address cycle
+   * - configured quanta
+     - ``ro_flowtab``
+     - 512 x 12
+     - 3 reads, 1 write
+     - flops, banks
+     - three reads (activation, selection, APB) in the address cycle, reset value
+   * - per-flow buffer counts
+     - ``ro_ingress``
+     - 512 x 11
+     - 4 reads, 3 writes
+     - flops, banks
+     - three updates and the cap sweep in one cycle, reset to 0
+   * - active-list next pointers
+     - ``ro_alist``
+     - 512 x 9
+     - 1 read, 2 writes
+     - flops, banks
+     - two writes, data in the address cycle
+
+The check bits and fields of the replay copies (64 x 52) are flops beside the replay data macro,
+addressed and enabled with it.
