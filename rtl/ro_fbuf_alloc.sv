@@ -47,32 +47,38 @@ module ro_fbuf_alloc
 
   logic [NUM_BANKS-1:0] avoid_bank;
   logic [NUM_BANKS-1:0] eligible_bank;
-  logic [BANK_W-1:0] picked_bank;
+  logic [BANK_W-1:0] bank_beside_read;
+  logic [BANK_W-1:0] bank_without_read;
   logic [BANK_W-1:0] candidate_bank;
   logic [BANK_W-1:0] free_bank;
   index_t free_index;
   logic [BANK_W-1:0] drain_bank;
   index_t drain_index;
 
-  // bank choice, around the bank read in this cycle
+  // Bank choice, with and without a read of the bank at the read address. Both are found from
+  // registers, because the read itself is known late and only picks one of them.
   always_comb begin
     avoid_bank = '0;
-    avoid_bank[free_bank] = free_valid;
+    avoid_bank[free_bank] = 1'b1;
     eligible_bank = first_valid_q & ~avoid_bank;
 
-    picked_bank = rotate_q;
+    bank_beside_read = rotate_q;
+    bank_without_read = rotate_q;
     for (int offset = NUM_BANKS - 1; offset >= 0; offset--) begin
       candidate_bank = rotate_q + offset[BANK_W-1:0];
       if (eligible_bank[candidate_bank]) begin
-        picked_bank = candidate_bank;
+        bank_beside_read = candidate_bank;
+      end
+      if (first_valid_q[candidate_bank]) begin
+        bank_without_read = candidate_bank;
       end
     end
   end
 
   // The read always goes ahead. When its bank holds every free entry the write waits in the
   // ingress, which keeps the flit and lowers xbar_ready.
-  assign write_bank  = picked_bank;
-  assign write_stall = eligible_bank == '0;
+  assign write_bank  = free_valid ? bank_beside_read : bank_without_read;
+  assign write_stall = free_valid && eligible_bank == '0;
   assign write_addr  = {write_bank, first_q[write_bank]};
   assign free_count  = free_count_q;
 
@@ -83,10 +89,15 @@ module ro_fbuf_alloc
   assign drain_bank  = drain_free_addr[ADDR_W-1-:BANK_W];
   assign drain_index = drain_free_addr[BANK_ADDR_W-1:0];
 
-  // next first-free per bank
+  // Next first-free per bank. The write never takes the bank being read, so the free compares
+  // against the registered first-free, and the drain compare is made for every case ahead of the
+  // late write and read.
   always_comb begin
     logic [ BANK_ADDR_W:0] second;
     logic [BANK_DEPTH-1:0] remaining;
+    logic [ BANK_ADDR_W:0] after_write;
+    logic [ BANK_ADDR_W:0] after_free;
+    logic [ BANK_ADDR_W:0] unchanged;
 
     free_map_d = free_map_q;
     first_d = first_q;
@@ -97,27 +108,36 @@ module ro_fbuf_alloc
       remaining[first_q[bank]] = 1'b0;
       second = first_free(remaining);
 
-      if (write_valid && int'(write_bank) == bank) begin
-        free_map_d[bank][first_q[bank]] = 1'b0;
-        first_d[bank] = second[BANK_ADDR_W-1:0];
-        first_valid_d[bank] = second[BANK_ADDR_W];
-      end
-
-      if (free_valid && int'(free_bank) == bank) begin
-        free_map_d[bank][free_index] = 1'b1;
-        if (!first_valid_d[bank] || free_index < first_d[bank]) begin
-          first_d[bank] = free_index;
-          first_valid_d[bank] = 1'b1;
-        end
+      unchanged = {first_valid_q[bank], first_q[bank]};
+      after_write = second;
+      after_free = unchanged;
+      if (!first_valid_q[bank] || free_index < first_q[bank]) begin
+        after_free = {1'b1, free_index};
       end
 
       // the drain frees without a RAM access, so it may hit the bank being read
       if (drain_free_valid && int'(drain_bank) == bank) begin
-        free_map_d[bank][drain_index] = 1'b1;
-        if (!first_valid_d[bank] || drain_index < first_d[bank]) begin
-          first_d[bank] = drain_index;
-          first_valid_d[bank] = 1'b1;
+        if (!unchanged[BANK_ADDR_W] || drain_index < unchanged[BANK_ADDR_W-1:0]) begin
+          unchanged = {1'b1, drain_index};
         end
+        if (!after_write[BANK_ADDR_W] || drain_index < after_write[BANK_ADDR_W-1:0]) begin
+          after_write = {1'b1, drain_index};
+        end
+        if (!after_free[BANK_ADDR_W] || drain_index < after_free[BANK_ADDR_W-1:0]) begin
+          after_free = {1'b1, drain_index};
+        end
+        free_map_d[bank][drain_index] = 1'b1;
+      end
+
+      {first_valid_d[bank], first_d[bank]} = unchanged;
+      if (write_valid && int'(write_bank) == bank) begin
+        free_map_d[bank][first_q[bank]] = 1'b0;
+        {first_valid_d[bank], first_d[bank]} = after_write;
+      end
+
+      if (free_valid && int'(free_bank) == bank) begin
+        free_map_d[bank][free_index] = 1'b1;
+        {first_valid_d[bank], first_d[bank]} = after_free;
       end
     end
   end
