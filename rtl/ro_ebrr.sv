@@ -55,6 +55,7 @@ module ro_ebrr
     output list_t                       ebrr_alist_requeue_list_s2,
     output logic                        ebrr_alist_dequeue_valid_s2,
     output list_t                       ebrr_alist_dequeue_list_s2,
+    output logic                        ebrr_alist_requeue_first_s2,
     input  flow_t                       alist_ebrr_dequeue_flow_s2,
     input  logic        [NUM_LISTS-1:0] alist_ebrr_occupied,
     input  logic                        csr_sched_release_valid,
@@ -150,6 +151,11 @@ module ro_ebrr
   sum_t raw_sum_s2[NUM_LISTS];
   sum_t capped_sum_s2[NUM_LISTS];
   sum_t charge_sum_s2[NUM_LISTS];
+  sum_t multiple_s2[NUM_LISTS];
+  sum_t raw_need_s2;
+  sum_t capped_need_s2;
+  logic [NUM_LISTS-1:0] raw_positive_s2;
+  logic [NUM_LISTS-1:0] capped_positive_s2;
   logic [NUM_LISTS-1:0] charge_positive_s2;
   logic [NUM_LISTS-1:0] charge_pick_s2;
   logic requeue_s2;
@@ -164,6 +170,8 @@ module ro_ebrr
   logic [NUM_LISTS-1:0] requeue_ahead_s2;
   logic [NUM_LISTS-1:0] pending_ahead_s2;
   logic service_pending_s2;
+  logic [NUM_LISTS-1:0] early_ahead_s2;
+  logic [NUM_LISTS-1:0] before_early_s2;
   logic [NUM_LISTS-1:0] round_step_s2;
   list_t select_list_s2;
   logic select_s2;
@@ -212,20 +220,27 @@ module ro_ebrr
   assign len_ext_s2 = sum_t'($unsigned(fbuf_pkt_end_s3.len));
   assign phi_ext_s2 = sum_t'($unsigned(phi_s2));
 
-  // Both the raw and the capped credit are charged and the cap picks one late, because the cap
-  // waits for the parity of the table read.
+  // C - n + m phi > 0 is found as m phi > n - C, two-operand sums on each side of a compare. Both
+  // the raw and the capped credit are compared and the cap picks one late, because the cap waits
+  // for the parity of the table read. The sums themselves only give the credit written.
+  assign raw_need_s2 = len_ext_s2 - credit_ext_s2;
+  assign capped_need_s2 = len_ext_s2 - phi_ext_s2;
+
   always_comb begin
     for (int m = 0; m < NUM_LISTS; m++) begin
-      raw_sum_s2[m] = credit_ext_s2 - len_ext_s2;
-      capped_sum_s2[m] = phi_ext_s2 - len_ext_s2;
+      multiple_s2[m] = '0;
       for (int b = 0; b < LIST_W; b++) begin
         if (m[b]) begin
-          raw_sum_s2[m] = raw_sum_s2[m] + (phi_ext_s2 <<< b);
-          capped_sum_s2[m] = capped_sum_s2[m] + (phi_ext_s2 <<< b);
+          multiple_s2[m] = multiple_s2[m] + (phi_ext_s2 <<< b);
         end
       end
+      raw_positive_s2[m] = multiple_s2[m] > raw_need_s2;
+      capped_positive_s2[m] = multiple_s2[m] > capped_need_s2;
+      charge_positive_s2[m] = credit_capped_s2 ? capped_positive_s2[m] : raw_positive_s2[m];
+
+      raw_sum_s2[m] = multiple_s2[m] - raw_need_s2;
+      capped_sum_s2[m] = multiple_s2[m] - capped_need_s2;
       charge_sum_s2[m] = credit_capped_s2 ? capped_sum_s2[m] : raw_sum_s2[m];
-      charge_positive_s2[m] = !charge_sum_s2[m][SumW-1] && charge_sum_s2[m] != '0;
     end
   end
 
@@ -291,6 +306,23 @@ module ro_ebrr
   assign pending_ahead_s2 = occupied_ahead_s2 | activate_ahead_s2 | requeue_ahead_s2 |
                            NUM_LISTS'(release_enqueue_s2);
 
+  // The requeued flow is selected only on a list ahead of every list with a flow or an
+  // activation. That is found from the one-hot k against a mask known early in the cycle.
+  assign early_ahead_s2 = occupied_ahead_s2 | activate_ahead_s2 |
+                          NUM_LISTS'(release_by_activate_s2);
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int index = 0; index < NUM_LISTS; index++) begin
+      seen = seen || early_ahead_s2[index];
+      before_early_s2[index] = !seen;
+    end
+  end
+
+  assign ebrr_alist_requeue_first_s2 = (requeue_s2 && |(charge_pick_s2 & before_early_s2)) ||
+                                       (release_by_requeue_s2 && before_early_s2[0]);
+
   // a flow still in service may be charged back into the current round, so the round waits
   assign service_pending_s2 = service_valid_q && !charge_s2;
 
@@ -322,7 +354,9 @@ module ro_ebrr
   assign rc_en = !round_step_s2[0];
 
   // step 4, selection
-  assign select_s2 = fbuf_sched_need_s2 && |(round_step_s2 & pending_ahead_s2);
+  // With need the engine has no packet, so no flow is in service and the round step always lands
+  // on a pending list when there is one.
+  assign select_s2 = fbuf_sched_need_s2 && |pending_ahead_s2;
   assign select_flow_s2 = alist_ebrr_dequeue_flow_s2;
 
   assign sched_fbuf_pop_valid_s2 = select_s2;

@@ -20,6 +20,15 @@ module ro_fbuf
     input  logic        sched_fbuf_pop_valid_s2,
     input  flow_t       sched_fbuf_pop_flow_s2,
     output logic        fbuf_sched_pop_last_s2,
+    input  flow_t       alist_fbuf_deferred_flow_s2,
+    input  flow_t       ebrr_fbuf_activate_flow_s2,
+    input  flow_t       ebrr_fbuf_requeue_flow_s2,
+    input  flow_t       ebrr_fbuf_release_flow_s2,
+    output queue_head_t fbuf_alist_deferred_head_s2,
+    output queue_head_t fbuf_alist_activate_head_s2,
+    output queue_head_t fbuf_alist_requeue_head_s2,
+    input  queue_head_t alist_fbuf_dequeue_head_s2,
+    input  logic        alist_fbuf_dequeue_appended_s2,
     output logic        fbuf_sched_need_s2,
     input  logic        egr_fbuf_read_ok,
     output logic        fbuf_egr_read_issue_s3,
@@ -63,6 +72,10 @@ module ro_fbuf
   addr_t write_addr_s1;
   logic [BANK_W-1:0] write_bank_s1;
   logic [RAM_W-1:0] write_word_s1;
+
+  // packet-queue lookups for the list heads
+  flow_t [PQ_LOOKUPS-1:0] lookup_flow_s2;
+  queue_head_t [PQ_LOOKUPS-1:0] lookup_queue_s2;
 
   // read side
   logic grant_valid_s2;
@@ -203,6 +216,12 @@ module ro_fbuf
   );
 
   // packet queues
+  // Lookups are keyed by registered flows. An activated flow other than the released one is an
+  // idle flow activated by its arrival, so its queue holds just the appended packet.
+  assign lookup_flow_s2[LOOKUP_DEFERRED] = alist_fbuf_deferred_flow_s2;
+  assign lookup_flow_s2[LOOKUP_RELEASE] = ebrr_fbuf_release_flow_s2;
+  assign lookup_flow_s2[LOOKUP_SERVICE] = read_flow_s3;
+
   ro_fbuf_pq u_pq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -210,9 +229,31 @@ module ro_fbuf
       .append      (sched_fbuf_append_s2),
       .pop_valid   (sched_fbuf_pop_valid_s2),
       .pop_flow    (sched_fbuf_pop_flow_s2),
+      .pop_queue   (alist_fbuf_dequeue_head_s2),
+      .pop_appended(alist_fbuf_dequeue_appended_s2),
       .pop_head    (grant_s2),
-      .pop_last    (fbuf_sched_pop_last_s2)
+      .pop_last    (fbuf_sched_pop_last_s2),
+      .lookup_flow (lookup_flow_s2),
+      .lookup_queue(lookup_queue_s2)
   );
+
+  assign fbuf_alist_deferred_head_s2 = lookup_queue_s2[LOOKUP_DEFERRED];
+
+  always_comb begin
+    fbuf_alist_activate_head_s2 = '{
+        head_addr: sched_fbuf_append_s2.head_addr,
+        single: sched_fbuf_append_s2.single,
+        empty: 1'b1,
+        one: 1'b0
+    };
+    if (ebrr_fbuf_activate_flow_s2 == ebrr_fbuf_release_flow_s2) begin
+      fbuf_alist_activate_head_s2 = lookup_queue_s2[LOOKUP_RELEASE];
+    end
+  end
+
+  assign fbuf_alist_requeue_head_s2 = ebrr_fbuf_requeue_flow_s2 == ebrr_fbuf_release_flow_s2 ?
+                                      lookup_queue_s2[LOOKUP_RELEASE] :
+                                      lookup_queue_s2[LOOKUP_SERVICE];
 
   assign grant_valid_s2 = sched_fbuf_pop_valid_s2;
 

@@ -1,14 +1,18 @@
 module ro_fbuf_pq
   import ro_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       append_valid,
-    input  pq_append_t append,
-    input  logic       pop_valid,
-    input  flow_t      pop_flow,
-    output grant_t     pop_head,
-    output logic       pop_last
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         append_valid,
+    input  pq_append_t                   append,
+    input  logic                         pop_valid,
+    input  flow_t                        pop_flow,
+    input  queue_head_t                  pop_queue,
+    input  logic                         pop_appended,
+    output grant_t                       pop_head,
+    output logic                         pop_last,
+    input  flow_t       [PQ_LOOKUPS-1:0] lookup_flow,
+    output queue_head_t [PQ_LOOKUPS-1:0] lookup_queue
 );
 
   typedef struct packed {
@@ -42,16 +46,12 @@ module ro_fbuf_pq
   addr_t pending_tail;
   logic pending_one;
   addr_t append_tail;
-  pkt_ref_t stored_head;
 
   logic append_empty;
-  logic append_one;
-  logic append_popped;
   logic pop_empty;
   logic pop_one;
-  logic pop_appended;
-  logic pop_pending;
-  pkt_ref_t pop_ref;
+  logic [PQ_LOOKUPS-1:0] lookup_pending;
+  pkt_ref_t [PQ_LOOKUPS-1:0] stored_head;
 
   logic [1:0] head_write_en;
   flow_t [1:0] head_write_flow;
@@ -68,13 +68,13 @@ module ro_fbuf_pq
       .DEPTH (NUM_FLOWS),
       .WIDTH ($bits(pkt_ref_t)),
       .WRITES(2),
-      .READS (1)
+      .READS (PQ_LOOKUPS)
   ) u_head (
       .clk       (clk),
       .write_en  (head_write_en),
       .write_addr(head_write_flow),
       .write_data(head_write_data),
-      .read_addr (pop_flow),
+      .read_addr (lookup_flow),
       .read_data (stored_head)
   );
 
@@ -125,22 +125,37 @@ module ro_fbuf_pq
   end
 
   assign append_empty = empty_now[append.flow];
-  assign append_one = (pending_valid_q && pending_flow_q == append.flow) ? pending_one
-                                                                         : one_now[append.flow];
-  assign append_popped = pop_valid && (pop_flow == append.flow);
 
-  assign pop_pending = pending_valid_q && (pending_flow_q == pop_flow);
-  assign pop_empty = empty_now[pop_flow];
-  assign pop_one = pop_pending ? pending_one : one_now[pop_flow];
-  assign pop_appended = append_valid && (append.flow == pop_flow);
-  assign pop_ref = pop_empty ? append_ref : (pop_pending ? pending_next : stored_head);
+  // lookups for the lists, keyed by flows known before the list pick
+  for (genvar port = 0; port < PQ_LOOKUPS; port++) begin : g_lookup
+    assign lookup_pending[port] = pending_valid_q && pending_flow_q == lookup_flow[port];
 
-  assign pop_head = '{flow : pop_flow, head_addr: pop_ref.addr, single: pop_ref.single};
+    always_comb begin
+      lookup_queue[port].empty = empty_now[lookup_flow[port]];
+      lookup_queue[port].one   = lookup_pending[port] ? pending_one : one_now[lookup_flow[port]];
+      if (empty_now[lookup_flow[port]]) begin
+        lookup_queue[port].head_addr = append_ref.addr;
+        lookup_queue[port].single = append_ref.single;
+      end else if (lookup_pending[port]) begin
+        lookup_queue[port].head_addr = pending_next.addr;
+        lookup_queue[port].single = pending_next.single;
+      end else begin
+        lookup_queue[port].head_addr = stored_head[port].addr;
+        lookup_queue[port].single = stored_head[port].single;
+      end
+    end
+  end
+
+  // pop, with the queue state that the lists kept for the popped flow
+  assign pop_empty = pop_queue.empty;
+  assign pop_one = pop_queue.one;
+
+  assign pop_head = '{flow : pop_flow, head_addr: pop_queue.head_addr, single: pop_queue.single};
   assign pop_last = pop_empty || (pop_one && !pop_appended);
 
   // append
-  // A packet granted straight from an empty queue still writes head and tail, which an empty queue
-  // ignores, so the late pop compare stays off the array enables.
+  // The pop is left out of every per-flow array and vector, because it is known late. A pop that
+  // meets an append of its flow is finished by the held clear or the pending head update.
   assign tail_write_en = append_valid;
   assign link_write_en = append_valid && !append_empty;
 
@@ -148,7 +163,7 @@ module ro_fbuf_pq
   assign head_write_flow[0] = pending_flow_q;
   assign head_write_data[0] = pending_next;
 
-  assign head_write_en[1] = append_valid && (append_empty || (append_popped && append_one));
+  assign head_write_en[1] = append_valid && append_empty;
   assign head_write_flow[1] = append.flow;
   assign head_write_data[1] = append_ref;
 
@@ -162,15 +177,16 @@ module ro_fbuf_pq
 
     if (append_valid) begin
       if (append_empty) begin
-        empty_d[append.flow] = append_popped;
-        one_d[append.flow]   = !append_popped;
+        empty_d[append.flow] = 1'b0;
+        one_d[append.flow]   = 1'b1;
       end else begin
-        one_d[append.flow] = append_popped && append_one;
+        one_d[append.flow] = 1'b0;
       end
     end
   end
 
-  assign clear_valid_d = pop_valid && !pop_appended && pop_one;
+  // a packet granted straight from an empty queue empties it again one cycle later
+  assign clear_valid_d = pop_valid && (pop_empty || (pop_one && !pop_appended));
   assign queue_en = append_valid || pending_valid_q || clear_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,16 +205,15 @@ module ro_fbuf_pq
       clear_flow_q  <= '0;
     end else begin
       clear_valid_q <= clear_valid_d;
-      if (clear_valid_d) begin
-        clear_flow_q <= pop_flow;
-      end
+      clear_flow_q  <= pop_flow;
     end
   end
 
-  // a pop that leaves more than one packet needs the packet link of the popped head
-  assign pending_valid_d = pop_valid && !pop_empty && !pop_one;
+  // A pop that leaves a packet needs the packet link of the popped head. With one packet queued
+  // that packet was appended in the same cycle, and the append writes the link in time.
+  assign pending_valid_d = pop_valid && !pop_empty && (!pop_one || pop_appended);
   assign pending_flow_d  = pop_flow;
-  assign pending_addr_d  = pop_ref.addr;
+  assign pending_addr_d  = pop_queue.head_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,6 +19,8 @@ module ro_flowtab
     input  logic                     ebrr_flowtab_release_queued_s2,
     input  logic                     ebrr_flowtab_select_valid_s2,
     input  flow_t                    ebrr_flowtab_select_flow_s2,
+    input  flow_t                    alist_flowtab_head_flow_s2,
+    input  logic                     alist_flowtab_head_selected_s2,
     output credit_t                  flowtab_ebrr_select_credit_s3,
     output quantum_t                 flowtab_ebrr_select_phi_s3,
     output logic                     flowtab_ebrr_select_fresh_s3,
@@ -316,7 +318,9 @@ module ro_flowtab
   end
 
   // The fresh flag of the selected flow is looked up in s2, because a lookup by select_flow_q
-  // sits in front of the charge.
+  // sits in front of the charge. The selected flow comes late, so the lookup is keyed by the head
+  // of the first occupied list. An activated or released flow taken instead is caught by the terms
+  // below, and a requeued flow is never fresh.
   always_comb begin
     if (ebrr_flowtab_activate_valid_s2 &&
         ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2) begin
@@ -327,7 +331,7 @@ module ro_flowtab
     end else if (select_valid_q && select_flow_q == ebrr_flowtab_select_flow_s2) begin
       select_fresh_d = 1'b0;
     end else begin
-      select_fresh_d = fresh_q[ebrr_flowtab_select_flow_s2];
+      select_fresh_d = alist_flowtab_head_selected_s2 && fresh_q[alist_flowtab_head_flow_s2];
     end
   end
 

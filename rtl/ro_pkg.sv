@@ -145,6 +145,21 @@ package ro_pkg;
     logic single;
   } grant_t;
 
+  // packet-queue lookups for the list heads: deferred head, released flow and flow in service
+  localparam int PQ_LOOKUPS = 3;
+  localparam int LOOKUP_DEFERRED = 0;
+  localparam int LOOKUP_RELEASE = 1;
+  localparam int LOOKUP_SERVICE = 2;
+
+  // packet queue of one flow before this cycle's append and pop, the head forwarded from the
+  // append when the queue is empty
+  typedef struct packed {
+    addr_t head_addr;
+    logic single;
+    logic empty;
+    logic one;
+  } queue_head_t;
+
   // buffer to scheduler, ingress and guard, issued in the cycle the packet's end is decided
   typedef struct packed {
     flow_t flow;

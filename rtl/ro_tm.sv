@@ -67,6 +67,15 @@ module ro_tm
   logic sched_fbuf_pop_valid_s2;
   flow_t sched_fbuf_pop_flow_s2;
   logic fbuf_sched_pop_last_s2;
+  flow_t ebrr_alist_activate_flow_s2;
+  flow_t ebrr_alist_requeue_flow_s2;
+  flow_t ebrr_flowtab_release_flow_s2;
+  flow_t alist_fbuf_deferred_flow_s2;
+  queue_head_t fbuf_alist_deferred_head_s2;
+  queue_head_t fbuf_alist_activate_head_s2;
+  queue_head_t fbuf_alist_requeue_head_s2;
+  queue_head_t alist_fbuf_dequeue_head_s2;
+  logic alist_fbuf_dequeue_appended_s2;
   logic fbuf_sched_need_s2;
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
@@ -162,6 +171,15 @@ module ro_tm
     .sched_fbuf_pop_valid_s2    (sched_fbuf_pop_valid_s2),
     .sched_fbuf_pop_flow_s2     (sched_fbuf_pop_flow_s2),
     .fbuf_sched_pop_last_s2     (fbuf_sched_pop_last_s2),
+    .alist_fbuf_deferred_flow_s2(alist_fbuf_deferred_flow_s2),
+    .ebrr_fbuf_activate_flow_s2 (ebrr_alist_activate_flow_s2),
+    .ebrr_fbuf_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
+    .ebrr_fbuf_release_flow_s2  (ebrr_flowtab_release_flow_s2),
+    .fbuf_alist_deferred_head_s2(fbuf_alist_deferred_head_s2),
+    .fbuf_alist_activate_head_s2(fbuf_alist_activate_head_s2),
+    .fbuf_alist_requeue_head_s2 (fbuf_alist_requeue_head_s2),
+    .alist_fbuf_dequeue_head_s2 (alist_fbuf_dequeue_head_s2),
+    .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2),
     .fbuf_sched_need_s2         (fbuf_sched_need_s2),
     .egr_fbuf_read_ok           (egr_fbuf_read_ok),
     .fbuf_egr_read_issue_s3     (fbuf_egr_read_issue_s3),
@@ -192,7 +210,6 @@ module ro_tm
   credit_t              ebrr_flowtab_charge_credit_s2;
   round_t               ebrr_flowtab_charge_ec_s2;
   logic                 ebrr_flowtab_release_valid_s2;
-  flow_t                ebrr_flowtab_release_flow_s2;
   logic                 ebrr_flowtab_release_queued_s2;
   logic                 ebrr_flowtab_select_valid_s2;
   flow_t                ebrr_flowtab_select_flow_s2;
@@ -207,13 +224,14 @@ module ro_tm
   logic                 flowtab_ebrr_sweep_parity_error;
   flow_t                flowtab_ebrr_sweep_flow;
   logic                 ebrr_alist_activate_valid_s2;
-  flow_t                ebrr_alist_activate_flow_s2;
   list_t                ebrr_alist_activate_list_s2;
   logic                 ebrr_alist_requeue_valid_s2;
-  flow_t                ebrr_alist_requeue_flow_s2;
   list_t                ebrr_alist_requeue_list_s2;
   logic                 ebrr_alist_dequeue_valid_s2;
   list_t                ebrr_alist_dequeue_list_s2;
+  logic                 ebrr_alist_requeue_first_s2;
+  flow_t                alist_flowtab_head_flow_s2;
+  logic                 alist_flowtab_head_selected_s2;
   flow_t                alist_ebrr_dequeue_flow_s2;
   logic [NUM_LISTS-1:0] alist_ebrr_occupied;
 
@@ -263,6 +281,7 @@ module ro_tm
     .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
     .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
     .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
+    .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
     .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
     .alist_ebrr_occupied                 (alist_ebrr_occupied),
     .csr_sched_release_valid             (csr_sched_release_valid),
@@ -293,6 +312,8 @@ module ro_tm
     .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
     .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+    .alist_flowtab_head_flow_s2          (alist_flowtab_head_flow_s2),
+    .alist_flowtab_head_selected_s2      (alist_flowtab_head_selected_s2),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
     .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
     .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -321,8 +342,20 @@ module ro_tm
     .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
     .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
     .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
+    .ebrr_alist_round_list       (ebrr_flowtab_round[LIST_W-1:0]),
+    .ebrr_alist_requeue_first_s2(ebrr_alist_requeue_first_s2),
     .alist_ebrr_dequeue_flow_s2  (alist_ebrr_dequeue_flow_s2),
-    .alist_ebrr_occupied         (alist_ebrr_occupied)
+    .alist_flowtab_head_flow_s2  (alist_flowtab_head_flow_s2),
+    .alist_flowtab_head_selected_s2(alist_flowtab_head_selected_s2),
+    .alist_ebrr_occupied         (alist_ebrr_occupied),
+    .ebrr_alist_append_valid_s2  (sched_fbuf_append_valid_s2),
+    .ebrr_alist_append_flow_s2   (sched_fbuf_append_s2.flow),
+    .alist_fbuf_deferred_flow_s2 (alist_fbuf_deferred_flow_s2),
+    .fbuf_alist_deferred_head_s2 (fbuf_alist_deferred_head_s2),
+    .fbuf_alist_activate_head_s2 (fbuf_alist_activate_head_s2),
+    .fbuf_alist_requeue_head_s2  (fbuf_alist_requeue_head_s2),
+    .alist_fbuf_dequeue_head_s2  (alist_fbuf_dequeue_head_s2),
+    .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2)
   );
 
   ro_egress u_egress (

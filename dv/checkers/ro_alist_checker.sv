@@ -12,7 +12,8 @@ module ro_alist_checker
     input logic                  dequeue_valid,
     input list_t                 dequeue_list,
     input flow_t                 dequeue_flow,
-    input logic  [NUM_LISTS-1:0] occupied
+    input logic  [NUM_LISTS-1:0] occupied,
+    input logic  [NUM_LISTS-1:0] dequeue_hit
 );
 
   // reference FIFO per list, arrival entry ahead of the re-enqueue
@@ -71,6 +72,9 @@ module ro_alist_checker
   assert property (dequeue_valid |-> expected_valid);
   a_dequeue_order :
   assert property (dequeue_valid |-> dequeue_flow == expected_flow);
+  // the list found from the early candidates and the requeue is the scheduler's list
+  a_dequeue_list :
+  assert property (dequeue_hit == (dequeue_valid ? NUM_LISTS'(1) << dequeue_list : '0));
 
 endmodule
 
@@ -86,5 +90,6 @@ bind ro_alist ro_alist_checker u_alist_checker (
     .dequeue_valid (ebrr_alist_dequeue_valid_s2),
     .dequeue_list  (ebrr_alist_dequeue_list_s2),
     .dequeue_flow  (alist_ebrr_dequeue_flow_s2),
-    .occupied      (alist_ebrr_occupied)
+    .occupied      (alist_ebrr_occupied),
+    .dequeue_hit   (dequeue_hit_s2)
 );

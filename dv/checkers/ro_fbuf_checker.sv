@@ -1,43 +1,49 @@
 module ro_fbuf_checker
   import ro_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     write_valid,
-    input addr_t                                    write_addr,
-    input logic                                     write_stall,
-    input count_t                                   free_count,
-    input logic     [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map,
-    input logic                                     pop_valid,
-    input logic                                     pop_empty,
-    input logic                                     pop_appended,
-    input logic                                     need,
-    input logic                                     read_ok,
-    input logic                                     read_issue,
-    input logic                                     ram_read,
-    input addr_t                                    read_addr,
-    input logic                                     pkt_end_valid,
-    input pkt_end_t                                 pkt_end,
-    input logic                                     reader_active,
-    input logic                                     reader_ready,
-    input addr_t                                    reader_addr,
-    input logic                                     drain_free_valid,
-    input addr_t                                    drain_free_addr,
-    input logic                                     rest_valid,
-    input logic                                     drain_full,
-    input logic                                     link_write,
-    input addr_t                                    link_write_from,
-    input logic                                     abort_valid,
-    input logic                                     write_head,
-    input logic     [NUM_BANKS-1:0]                 bank_read,
-    input logic     [NUM_BANKS-1:0]                 bank_write,
-    input logic                                     flit_valid,
-    input logic     [  LIMIT_W-1:0]                 scrub_interval,
-    input logic     [NUM_BANKS-1:0]                 scrub_bank_read,
-    input logic     [NUM_BANKS-1:0]                 scrub_bank_write,
-    input addr_t                                    scrub_addr,
-    input logic                                     scrub_report_valid,
-    input logic                                     read_err_valid
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        write_valid,
+    input addr_t                                       write_addr,
+    input logic                                        write_stall,
+    input count_t                                      free_count,
+    input logic        [NUM_BANKS-1:0][BANK_DEPTH-1:0] free_map,
+    input logic                                        pop_valid,
+    input logic                                        pop_empty,
+    input logic                                        pop_appended,
+    input logic                                        append_valid,
+    input pq_append_t                                  append,
+    input flow_t                                       pop_flow,
+    input queue_head_t                                 pop_head,
+    input grant_t                                      grant,
+    input logic                                        pop_last,
+    input logic                                        need,
+    input logic                                        read_ok,
+    input logic                                        read_issue,
+    input logic                                        ram_read,
+    input addr_t                                       read_addr,
+    input logic                                        pkt_end_valid,
+    input pkt_end_t                                    pkt_end,
+    input logic                                        reader_active,
+    input logic                                        reader_ready,
+    input addr_t                                       reader_addr,
+    input logic                                        drain_free_valid,
+    input addr_t                                       drain_free_addr,
+    input logic                                        rest_valid,
+    input logic                                        drain_full,
+    input logic                                        link_write,
+    input addr_t                                       link_write_from,
+    input logic                                        abort_valid,
+    input logic                                        write_head,
+    input logic        [NUM_BANKS-1:0]                 bank_read,
+    input logic        [NUM_BANKS-1:0]                 bank_write,
+    input logic                                        flit_valid,
+    input logic        [  LIMIT_W-1:0]                 scrub_interval,
+    input logic        [NUM_BANKS-1:0]                 scrub_bank_read,
+    input logic        [NUM_BANKS-1:0]                 scrub_bank_write,
+    input addr_t                                       scrub_addr,
+    input logic                                        scrub_report_valid,
+    input logic                                        read_err_valid
 );
 
   // shadow of the allocated addresses, kept apart from the design's bitmaps
@@ -81,6 +87,70 @@ module ro_fbuf_checker
       end
       if (abort_valid && !(write_valid && write_head)) begin
         aborted_q <= 1'b1;
+      end
+    end
+  end
+
+  // Shadow of the packet queues. The lists hand the popped flow's queue state to the buffer, so
+  // every pop is checked against this independent copy.
+  typedef struct packed {
+    addr_t head_addr;
+    logic  single;
+  } shadow_ref_t;
+
+  shadow_ref_t shadow_queue[NUM_FLOWS][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        shadow_queue[flow].delete();
+      end
+    end else begin
+      if (pop_valid) begin
+        int queued;
+        logic appended;
+        shadow_ref_t front;
+        queued = shadow_queue[pop_flow].size();
+        appended = append_valid && append.flow == pop_flow;
+        front = queued != 0 ? shadow_queue[pop_flow][0] : shadow_ref_t'{
+            head_addr: append.head_addr,
+            single: append.single
+        };
+        assert (pop_head.empty == (queued == 0) && pop_head.one == (queued == 1) &&
+                pop_appended == appended)
+        else
+          $error(
+              "pop of flow %0d with empty %b one %b appended %b, %0d queued, appended %b",
+              pop_flow,
+              pop_head.empty,
+              pop_head.one,
+              pop_appended,
+              queued,
+              appended
+          );
+        assert (queued != 0 || appended)
+        else $error("pop of flow %0d with no packet", pop_flow);
+        assert (grant.flow == pop_flow && grant.head_addr == front.head_addr &&
+                grant.single == front.single)
+        else
+          $error(
+              "grant of flow %0d at %0d, queue head %0d", pop_flow, grant.head_addr, front.head_addr
+          );
+        assert (pop_last == (queued + int'(appended) == 1))
+        else
+          $error(
+              "pop of flow %0d with last %b, %0d packets",
+              pop_flow,
+              pop_last,
+              queued + int'(appended)
+          );
+      end
+      if (append_valid) begin
+        shadow_queue[append.flow].push_back(shadow_ref_t
+'{head_addr: append.head_addr, single: append.single});
+      end
+      if (pop_valid && shadow_queue[pop_flow].size() != 0) begin
+        void'(shadow_queue[pop_flow].pop_front());
       end
     end
   end
@@ -210,6 +280,12 @@ bind ro_fbuf ro_fbuf_checker u_checker (
     .pop_valid         (sched_fbuf_pop_valid_s2),
     .pop_empty         (u_pq.pop_empty),
     .pop_appended      (u_pq.pop_appended),
+    .append_valid      (sched_fbuf_append_valid_s2),
+    .append            (sched_fbuf_append_s2),
+    .pop_flow          (sched_fbuf_pop_flow_s2),
+    .pop_head          (alist_fbuf_dequeue_head_s2),
+    .grant             (grant_s2),
+    .pop_last          (fbuf_sched_pop_last_s2),
     .need              (fbuf_sched_need_s2),
     .read_ok           (egr_fbuf_read_ok),
     .read_issue        (fbuf_egr_read_issue_s3),

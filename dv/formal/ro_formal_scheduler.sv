@@ -99,6 +99,7 @@ module ro_formal_scheduler
   list_t ebrr_alist_requeue_list_s2;
   logic ebrr_alist_dequeue_valid_s2;
   list_t ebrr_alist_dequeue_list_s2;
+  logic ebrr_alist_requeue_first_s2;
   flow_t alist_ebrr_dequeue_flow_s2;
   logic [NUM_LISTS-1:0] alist_ebrr_occupied;
 
@@ -272,6 +273,7 @@ module ro_formal_scheduler
       .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
       .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
+      .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
       .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
       .alist_ebrr_occupied                 (alist_ebrr_occupied),
       .csr_sched_release_valid             (release_valid),
@@ -317,6 +319,8 @@ module ro_formal_scheduler
       .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+      .alist_flowtab_head_flow_s2          (alist_ebrr_dequeue_flow_s2),
+      .alist_flowtab_head_selected_s2      (1'b1),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -349,18 +353,30 @@ module ro_formal_scheduler
   end
 `else
   ro_alist u_alist (
-      .clk                         (clk),
-      .rst_n                       (rst_sync_n),
-      .ebrr_alist_activate_valid_s2(ebrr_alist_activate_valid_s2),
-      .ebrr_alist_activate_flow_s2 (ebrr_alist_activate_flow_s2),
-      .ebrr_alist_activate_list_s2 (ebrr_alist_activate_list_s2),
-      .ebrr_alist_requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
-      .ebrr_alist_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
-      .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
-      .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
-      .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
-      .alist_ebrr_dequeue_flow_s2  (alist_ebrr_dequeue_flow_s2),
-      .alist_ebrr_occupied         (alist_ebrr_occupied)
+      .clk                           (clk),
+      .rst_n                         (rst_sync_n),
+      .ebrr_alist_activate_valid_s2  (ebrr_alist_activate_valid_s2),
+      .ebrr_alist_activate_flow_s2   (ebrr_alist_activate_flow_s2),
+      .ebrr_alist_activate_list_s2   (ebrr_alist_activate_list_s2),
+      .ebrr_alist_requeue_valid_s2   (ebrr_alist_requeue_valid_s2),
+      .ebrr_alist_requeue_flow_s2    (ebrr_alist_requeue_flow_s2),
+      .ebrr_alist_requeue_list_s2    (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_dequeue_valid_s2   (ebrr_alist_dequeue_valid_s2),
+      .ebrr_alist_dequeue_list_s2    (ebrr_alist_dequeue_list_s2),
+      .ebrr_alist_round_list         (ebrr_flowtab_round[LIST_W-1:0]),
+      .ebrr_alist_requeue_first_s2   (ebrr_alist_requeue_first_s2),
+      .alist_ebrr_dequeue_flow_s2    (alist_ebrr_dequeue_flow_s2),
+      .alist_flowtab_head_flow_s2    (),
+      .alist_flowtab_head_selected_s2(),
+      .alist_ebrr_occupied           (alist_ebrr_occupied),
+      .ebrr_alist_append_valid_s2    (sched_fbuf_append_valid_s2),
+      .ebrr_alist_append_flow_s2     (sched_fbuf_append_s2.flow),
+      .alist_fbuf_deferred_flow_s2   (),
+      .fbuf_alist_deferred_head_s2   ('0),
+      .fbuf_alist_activate_head_s2   ('0),
+      .fbuf_alist_requeue_head_s2    ('0),
+      .alist_fbuf_dequeue_head_s2    (),
+      .alist_fbuf_dequeue_appended_s2()
   );
 `endif
 

@@ -29,6 +29,10 @@ module tb_fbuf;
   logic sched_fbuf_pop_valid_s2;
   flow_t sched_fbuf_pop_flow_s2;
   logic fbuf_sched_pop_last_s2;
+  queue_head_t fbuf_alist_deferred_head_s2;
+  queue_head_t fbuf_alist_activate_head_s2;
+  queue_head_t fbuf_alist_requeue_head_s2;
+  logic pop_appended_s2;
   logic fbuf_sched_need_s2;
   logic egr_fbuf_read_ok;
   logic fbuf_egr_read_issue_s3;
@@ -48,37 +52,50 @@ module tb_fbuf;
   tm_events_t fbuf_events;
 
   ro_fbuf u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .cfg                       (cfg),
-      .ing_fbuf_write_valid_s1   (ing_fbuf_write_valid_s1),
-      .ing_fbuf_write_s1         (ing_fbuf_write_s1),
-      .fbuf_ing_write_addr_s1    (fbuf_ing_write_addr_s1),
-      .fbuf_ing_write_stall_s1   (fbuf_ing_write_stall_s1),
-      .fbuf_free_count           (fbuf_free_count),
-      .sched_fbuf_append_valid_s2(sched_fbuf_append_valid_s2),
-      .sched_fbuf_append_s2      (sched_fbuf_append_s2),
-      .sched_fbuf_pop_valid_s2   (sched_fbuf_pop_valid_s2),
-      .sched_fbuf_pop_flow_s2    (sched_fbuf_pop_flow_s2),
-      .fbuf_sched_pop_last_s2    (fbuf_sched_pop_last_s2),
-      .fbuf_sched_need_s2        (fbuf_sched_need_s2),
-      .egr_fbuf_read_ok          (egr_fbuf_read_ok),
-      .fbuf_egr_read_issue_s3    (fbuf_egr_read_issue_s3),
-      .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
-      .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
-      .fbuf_guard_read_count     (fbuf_guard_read_count),
-      .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
-      .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
-      .fbuf_drain_end_valid      (fbuf_drain_end_valid),
-      .fbuf_drain_end            (fbuf_drain_end),
-      .fbuf_guard_starved        (fbuf_guard_starved),
-      .guard_fbuf_stall_stomp    (guard_fbuf_stall_stomp),
-      .fbuf_egr_flit_valid_s5    (fbuf_egr_flit_valid_s5),
-      .fbuf_egr_flit_s5          (fbuf_egr_flit_s5),
-      .fbuf_guard_err_valid      (fbuf_guard_err_valid),
-      .fbuf_guard_err            (fbuf_guard_err),
-      .fbuf_events               (fbuf_events)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg                           (cfg),
+      .ing_fbuf_write_valid_s1       (ing_fbuf_write_valid_s1),
+      .ing_fbuf_write_s1             (ing_fbuf_write_s1),
+      .fbuf_ing_write_addr_s1        (fbuf_ing_write_addr_s1),
+      .fbuf_ing_write_stall_s1       (fbuf_ing_write_stall_s1),
+      .fbuf_free_count               (fbuf_free_count),
+      .sched_fbuf_append_valid_s2    (sched_fbuf_append_valid_s2),
+      .sched_fbuf_append_s2          (sched_fbuf_append_s2),
+      .sched_fbuf_pop_valid_s2       (sched_fbuf_pop_valid_s2),
+      .sched_fbuf_pop_flow_s2        (sched_fbuf_pop_flow_s2),
+      .fbuf_sched_pop_last_s2        (fbuf_sched_pop_last_s2),
+      .ebrr_fbuf_activate_flow_s2    (sched_fbuf_append_s2.flow),
+      .ebrr_fbuf_requeue_flow_s2     (sched_fbuf_pop_flow_s2),
+      .ebrr_fbuf_release_flow_s2     (sched_fbuf_pop_flow_s2),
+      .alist_fbuf_deferred_flow_s2   (sched_fbuf_pop_flow_s2),
+      .fbuf_alist_deferred_head_s2   (fbuf_alist_deferred_head_s2),
+      .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
+      .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
+      .alist_fbuf_dequeue_head_s2    (fbuf_alist_requeue_head_s2),
+      .alist_fbuf_dequeue_appended_s2(pop_appended_s2),
+      .fbuf_sched_need_s2            (fbuf_sched_need_s2),
+      .egr_fbuf_read_ok              (egr_fbuf_read_ok),
+      .fbuf_egr_read_issue_s3        (fbuf_egr_read_issue_s3),
+      .fbuf_pkt_end_valid_s3         (fbuf_pkt_end_valid_s3),
+      .fbuf_pkt_end_s3               (fbuf_pkt_end_s3),
+      .fbuf_guard_read_count         (fbuf_guard_read_count),
+      .fbuf_ing_abort_valid          (fbuf_ing_abort_valid),
+      .fbuf_ing_abort_flow           (fbuf_ing_abort_flow),
+      .fbuf_drain_end_valid          (fbuf_drain_end_valid),
+      .fbuf_drain_end                (fbuf_drain_end),
+      .fbuf_guard_starved            (fbuf_guard_starved),
+      .guard_fbuf_stall_stomp        (guard_fbuf_stall_stomp),
+      .fbuf_egr_flit_valid_s5        (fbuf_egr_flit_valid_s5),
+      .fbuf_egr_flit_s5              (fbuf_egr_flit_s5),
+      .fbuf_guard_err_valid          (fbuf_guard_err_valid),
+      .fbuf_guard_err                (fbuf_guard_err),
+      .fbuf_events                   (fbuf_events)
   );
+
+  // the scheduler's lists hand the buffer the popped flow's queue state, here from a lookup port
+  assign pop_appended_s2 = sched_fbuf_append_valid_s2 &&
+      sched_fbuf_append_s2.flow == sched_fbuf_pop_flow_s2;
 
   // codec on its own, for the exhaustive error patterns
   logic [WORD_W-1:0] codec_data;

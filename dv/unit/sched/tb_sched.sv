@@ -79,8 +79,17 @@ module tb_sched;
   list_t                       ebrr_alist_requeue_list_s2;
   logic                        ebrr_alist_dequeue_valid_s2;
   list_t                       ebrr_alist_dequeue_list_s2;
+  logic                        ebrr_alist_requeue_first_s2;
+  flow_t                       alist_flowtab_head_flow_s2;
+  logic                        alist_flowtab_head_selected_s2;
   flow_t                       alist_ebrr_dequeue_flow_s2;
   logic        [NUM_LISTS-1:0] alist_ebrr_occupied;
+  flow_t                       alist_fbuf_deferred_flow_s2;
+  queue_head_t                 fbuf_alist_deferred_head_s2;
+  queue_head_t                 fbuf_alist_activate_head_s2;
+  queue_head_t                 fbuf_alist_requeue_head_s2;
+  queue_head_t                 alist_fbuf_dequeue_head_s2;
+  logic                        alist_fbuf_dequeue_appended_s2;
 
   ro_ebrr u_ebrr (
       .clk                                 (clk),
@@ -128,6 +137,7 @@ module tb_sched;
       .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
       .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
+      .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
       .alist_ebrr_dequeue_flow_s2          (alist_ebrr_dequeue_flow_s2),
       .alist_ebrr_occupied                 (alist_ebrr_occupied),
       .csr_sched_release_valid             (csr_sched_release_valid),
@@ -158,6 +168,8 @@ module tb_sched;
       .ebrr_flowtab_release_queued_s2      (ebrr_flowtab_release_queued_s2),
       .ebrr_flowtab_select_valid_s2        (ebrr_flowtab_select_valid_s2),
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
+      .alist_flowtab_head_flow_s2          (alist_flowtab_head_flow_s2),
+      .alist_flowtab_head_selected_s2      (alist_flowtab_head_selected_s2),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -176,18 +188,30 @@ module tb_sched;
   );
 
   ro_alist u_alist (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ebrr_alist_activate_valid_s2(ebrr_alist_activate_valid_s2),
-      .ebrr_alist_activate_flow_s2 (ebrr_alist_activate_flow_s2),
-      .ebrr_alist_activate_list_s2 (ebrr_alist_activate_list_s2),
-      .ebrr_alist_requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
-      .ebrr_alist_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
-      .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
-      .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
-      .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
-      .alist_ebrr_dequeue_flow_s2  (alist_ebrr_dequeue_flow_s2),
-      .alist_ebrr_occupied         (alist_ebrr_occupied)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .ebrr_alist_activate_valid_s2  (ebrr_alist_activate_valid_s2),
+      .ebrr_alist_activate_flow_s2   (ebrr_alist_activate_flow_s2),
+      .ebrr_alist_activate_list_s2   (ebrr_alist_activate_list_s2),
+      .ebrr_alist_requeue_valid_s2   (ebrr_alist_requeue_valid_s2),
+      .ebrr_alist_requeue_flow_s2    (ebrr_alist_requeue_flow_s2),
+      .ebrr_alist_requeue_list_s2    (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_dequeue_valid_s2   (ebrr_alist_dequeue_valid_s2),
+      .ebrr_alist_dequeue_list_s2    (ebrr_alist_dequeue_list_s2),
+      .ebrr_alist_round_list         (ebrr_flowtab_round[LIST_W-1:0]),
+      .ebrr_alist_requeue_first_s2   (ebrr_alist_requeue_first_s2),
+      .alist_ebrr_dequeue_flow_s2    (alist_ebrr_dequeue_flow_s2),
+      .alist_flowtab_head_flow_s2    (alist_flowtab_head_flow_s2),
+      .alist_flowtab_head_selected_s2(alist_flowtab_head_selected_s2),
+      .alist_ebrr_occupied           (alist_ebrr_occupied),
+      .ebrr_alist_append_valid_s2    (sched_fbuf_append_valid_s2),
+      .ebrr_alist_append_flow_s2     (sched_fbuf_append_s2.flow),
+      .alist_fbuf_deferred_flow_s2   (alist_fbuf_deferred_flow_s2),
+      .fbuf_alist_deferred_head_s2   (fbuf_alist_deferred_head_s2),
+      .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
+      .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
+      .alist_fbuf_dequeue_head_s2    (alist_fbuf_dequeue_head_s2),
+      .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2)
   );
 
   // stimulus and buffer model state
@@ -199,6 +223,7 @@ module tb_sched;
   head_t s2_head;
   int head_addr;
   int packet_queue[NUM_FLOWS][$];
+  int packet_addr[NUM_FLOWS][$];
   logic engine_busy;
   int engine_flow;
   int engine_left;
@@ -446,6 +471,46 @@ module tb_sched;
     return 1'b0;
   endfunction
 
+  // packet queue of a flow as the buffer's lookup shows it, before this cycle's append and pop
+  function automatic queue_head_t model_queue_head(flow_t flow);
+    queue_head_t head;
+    head = '0;
+    head.empty = packet_queue[flow].size() == 0;
+    head.one = packet_queue[flow].size() == 1;
+    if (!head.empty) begin
+      head.head_addr = addr_t'(packet_addr[flow][0]);
+      head.single = packet_queue[flow][0] == 1;
+    end else if (s2_valid) begin
+      head.head_addr = ing_sched_arrival_s2.head_addr;
+      head.single = ing_sched_arrival_s2.single;
+    end
+    return head;
+  endfunction
+
+  task automatic drive_lookups();
+    fbuf_alist_deferred_head_s2 = model_queue_head(alist_fbuf_deferred_flow_s2);
+    fbuf_alist_activate_head_s2 = model_queue_head(ebrr_alist_activate_flow_s2);
+    fbuf_alist_requeue_head_s2  = model_queue_head(ebrr_alist_requeue_flow_s2);
+  endtask
+
+  // the list hands out the popped flow's queue state, which the buffer no longer looks up
+  function automatic void check_dequeue_head(int flow);
+    queue_head_t expected;
+    logic appended;
+    expected = model_queue_head(flow_t'(flow));
+    appended = s2_valid && s2_head.flow == flow;
+    if (alist_fbuf_dequeue_head_s2 !== expected || alist_fbuf_dequeue_appended_s2 !== appended) begin
+      fail($sformatf(
+           "pop of flow %0d with queue head %p appended %b, model %p appended %b",
+           flow,
+           alist_fbuf_dequeue_head_s2,
+           alist_fbuf_dequeue_appended_s2,
+           expected,
+           appended
+           ));
+    end
+  endfunction
+
   // inputs of one cycle, applied after the falling edge
   task automatic drive_cycle();
     s2_valid = s1_valid;
@@ -527,8 +592,12 @@ module tb_sched;
         (s2_valid && sched_fbuf_append_s2.flow !== flow_t'(s2_head.flow))) begin
       fail("append does not follow the arrival");
     end
+    if (sched_fbuf_pop_valid_s2 === 1'b1) begin
+      check_dequeue_head(int'(sched_fbuf_pop_flow_s2));
+    end
     if (s2_valid) begin
       packet_queue[s2_head.flow].push_back(s2_head.len);
+      packet_addr[s2_head.flow].push_back(int'(ing_sched_arrival_s2.head_addr));
     end
 
     backlogged = 1'b0;
@@ -545,6 +614,7 @@ module tb_sched;
         fail($sformatf("pop of the empty queue of flow %0d", sched_fbuf_pop_flow_s2));
       end else begin
         popped_len = packet_queue[sched_fbuf_pop_flow_s2].pop_front();
+        void'(packet_addr[sched_fbuf_pop_flow_s2].pop_front());
         fbuf_sched_pop_last_s2 = packet_queue[sched_fbuf_pop_flow_s2].size() == 0;
       end
     end else if (sched_fbuf_pop_valid_s2 !== 1'b0) begin
@@ -678,7 +748,9 @@ module tb_sched;
     repeat (count) begin
       @(negedge clk);
       drive_cycle();
-      #(HalfPeriod - 1);
+      #1;
+      drive_lookups();
+      #(HalfPeriod - 2);
       sample_cycle();
       @(posedge clk);
       cycle++;
@@ -741,6 +813,7 @@ module tb_sched;
     csr_sched_release_flow = '0;
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       packet_queue[flow].delete();
+      packet_addr[flow].delete();
     end
     ing_sched_lookup_valid_s1 = 1'b0;
     ing_sched_lookup_flow_s1 = '0;
@@ -748,6 +821,9 @@ module tb_sched;
     ing_sched_arrival_s2 = '0;
     fbuf_sched_need_s2 = 1'b0;
     fbuf_sched_pop_last_s2 = 1'b0;
+    fbuf_alist_deferred_head_s2 = '0;
+    fbuf_alist_activate_head_s2 = '0;
+    fbuf_alist_requeue_head_s2 = '0;
     fbuf_pkt_end_valid_s3 = 1'b0;
     fbuf_pkt_end_s3 = '0;
     csr_sched_quantum_write_valid = 1'b0;
@@ -833,6 +909,50 @@ module tb_sched;
     drain(200);
     if (pop_order.size() != 3 || pop_order[1] != second || pop_order[2] != first) begin
       fail($sformatf("order %p, arrival expected ahead of the re-enqueue", pop_order));
+    end
+  endtask
+
+  // a flow arrives around the cycle in which the only flow of its list is selected
+  task automatic test_empty_arrival();
+    int busy;
+    int waiting;
+    int arriving;
+    busy = 1 % NUM_FLOWS;
+    waiting = 2 % NUM_FLOWS;
+    arriving = 3 % NUM_FLOWS;
+    for (int gap = 0; gap < 10; gap++) begin
+      add_heads(busy, MAX_PKT_LEN, 1, 0);
+      add_heads(waiting, 2, 2, 0);
+      add_heads(arriving, 1, 2, gap);
+      drain(400);
+    end
+  endtask
+
+  // a flow charged back into the current round while another flow heads that list
+  task automatic test_charge_current();
+    int first;
+    int second;
+    first  = 4 % NUM_FLOWS;
+    second = 5 % NUM_FLOWS;
+    for (int gap = 0; gap < 8; gap++) begin
+      add_heads(first, 2, 3, 0);
+      add_heads(second, 1, 3, gap);
+      add_heads(first, 1, 2, gap);
+      drain(400);
+    end
+  endtask
+
+  // a fresh flow's credit is taken in the cycle after its selection and held to the tail
+  task automatic test_fresh_long();
+    int flow;
+    int index;
+    flow = 6 % NUM_FLOWS;
+    add_heads(flow, MAX_PKT_LEN, 1, 0);
+    add_heads(flow, 2, 1, 3);
+    drain(1000);
+    index = find_charge(flow, 0);
+    if (index < 0 || charge_log[index].credit > QUANTUM_RESET) begin
+      fail("first charge of a fresh flow missing or above phi");
     end
   endtask
 
@@ -1261,6 +1381,9 @@ module tb_sched;
     case (name)
       "lone_flow": test_lone_flow();
       "same_cycle": test_same_cycle();
+      "empty_arrival": test_empty_arrival();
+      "charge_current": test_charge_current();
+      "fresh_long": test_fresh_long();
       "credit_zero": test_credit_zero();
       "long_packet": test_long_packet();
       "wrap": test_wrap();
@@ -1301,6 +1424,9 @@ module tb_sched;
       names = '{
           "lone_flow",
           "same_cycle",
+          "empty_arrival",
+          "charge_current",
+          "fresh_long",
           "credit_zero",
           "long_packet",
           "wrap",
