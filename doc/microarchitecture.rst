@@ -38,7 +38,8 @@ Main path
        started for a head, arrival event registered
    * - 2 (s2)
      - scheduler
-     - arrival, charge, new round and selection; packet-queue append and pop; grant registered
+     - arrival, charge, new round and selection; packet-queue append and pop, the popped head taken
+       from the active list; grant registered
    * - 3 (s3)
      - read issue
      - RAM read of the granted head, only with the egress's read permission
@@ -82,7 +83,12 @@ four (72,64) SECDED check bytes), behind the ``ro_ram_sp`` wrapper. In a cycle t
 one bank, the ingress writes another and the scrub may use a third. The allocator keeps a free
 bitmap and a registered first-free index per bank and writes to a bank other than the one being
 read. When every free entry is in the bank being read, the read goes ahead and the write waits in
-the ingress. A read is never delayed by a write, and a read engine that waits for a flit still held
+the ingress. The read address is the read engine's current address, a register, so the bank for a
+cycle with a read and the bank for a cycle without one, and whether the write would have to wait,
+are all found from registers. The read enable, which follows the egress's read permission late in
+the cycle, only selects between them. The freed bank is never the written bank, so the new
+first-free index of each bank is also prepared for every case and picked by the read and the
+write. A read is never delayed by a write, and a read engine that waits for a flit still held
 in the ingress issues no read, so the write always proceeds. The free count is kept apart from the
 bitmaps, so the guard's accounting check compares independent bookkeeping.
 
@@ -115,7 +121,19 @@ bitmaps, so the guard's accounting check compares independent bookkeeping.
      - allocation, free at read and by the drain
 
 The packet queues change only on the scheduler's commands. An append and a pop of one flow in one
-cycle apply the append first, so a pop of an empty queue returns the appended packet. The read
+cycle apply the append first, so a pop of an empty queue returns the appended packet.
+
+A pop is not looked up by its flow. The active lists keep the queue state (head packet, single,
+empty, one packet) of every list head and hand it over with the dequeue, and the buffer answers
+three lookups for them in each cycle, keyed by registered flows: the list head that follows a
+dequeue, the flow picked for release and the flow in service. An activated flow other than the
+released one is an idle flow activated by its arrival, so its queue holds only the appended packet.
+A lookup sees the held clear and the pending head update of the last pop and, for an empty queue,
+the packet appended in the same cycle. No per-flow array or vector takes the pop in its cycle. The head update of a pop is
+written one cycle later from the packet link of the popped head, and this also covers a pop of a
+one-packet queue that meets an append of its flow, because the append writes that link in the
+same cycle. A pop that empties the queue, a packet passed straight through included, is written
+one cycle later as a held clear. The read
 engine follows the flit links and knows that a flit is the last one read ahead, because the mark
 is stored with the link that points to it. It waits when the next flit has not been written yet,
 which gives cut-through. A flit's entry is freed in the cycle of its read.
@@ -180,8 +198,19 @@ selection in the same cycle pass the flow straight through, which gives the idle
 The read engine asks for a new packet when it has none or reads its tail in the cycle. The charge
 k = 1 + floor(-C/phi) is found by comparing -C against phi, 2 phi, up to (q-2) phi of the flow in
 service, which are registered at its selection. The new round is a priority encoder over the
-occupancy vector rotated by RC. A lone flow sending 1-flit packets is charged and selected again in
-every cycle, with its credit and EC forwarded from the charge rather than read back.
+occupancy vector rotated by RC.
+
+The selected flow is one of three candidates: the head of the first occupied list from RC, known
+from registers, the activated flow, and the re-enqueued flow. The activation wins over the
+occupied list when its list comes first, and the re-enqueue wins over both only on a list before
+theirs, where it passes through an empty list. Only that last choice waits for the charge, so the
+charge adds a 2:1 multiplexer to the selected flow. The list head's packet-queue state is kept
+beside the head flow in the active list (``head_queue_q``, updated with the head and when an
+append reaches the head flow) and is chosen in the same way. The fresh flag of the selection is
+read by the head of the first occupied list, because an activated, released or re-enqueued flow
+that wins gets its flag from the arrival, the release or the charge. A lone flow sending 1-flit
+packets is charged and selected again in every cycle, with its credit and EC forwarded from the
+charge rather than read back.
 
 .. list-table::
    :header-rows: 1
@@ -210,6 +239,9 @@ every cycle, with its credit and EC forwarded from the charge rather than read b
    * - active-list next pointers (flops)
      - dequeue
      - two enqueues
+   * - packet-queue state of the list heads (flops, one per list)
+     - selection
+     - enqueue into an empty list, dequeue, append to a head flow
 
 Every table read returns the value as written up to and including the cycle of the read, through
 forwarding. The charge writes C and EC one cycle late from a register, and the active-list next
