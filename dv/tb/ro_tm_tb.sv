@@ -2933,10 +2933,11 @@ module ro_tm_tb;
     endcase
   endfunction
 
-  // the replay copies sit in RAMs with the same fault hook, one slot per sequence number modulo the
-  // window; a copy's fault lasts until the slot is written again
+  // the replay data sits in one RAM with the same fault hook, one slot per sequence number modulo
+  // the window; a copy's fault lasts until the slot is written again. The bits are taken from the
+  // second 64-bit data word, so two of them make that word uncorrectable.
   function automatic void flip_replay_bit(longint index, int bit_index);
-    dut.u_egress.g_data_column[1].u_replay_data.flip_bit(int'(index % REPLAY_DEPTH), bit_index);
+    dut.u_egress.u_replay_data.flip_bit(int'(index % REPLAY_DEPTH), 8'(64 + bit_index));
   endfunction
 
   // two faults in one code word would be uncorrectable, so each entry is hit once
