@@ -507,14 +507,14 @@ module ro_egress
   assign link_valid = link_valid_q;
   assign link_flit  = link_flit_q;
 
-  // error report, one a cycle, the fatal one first
+  // error report, one a cycle, the fatal one first. A refused replay always comes with a NAK or a
+  // timer expiry, so the report is valid without the limit compare, which only picks the type and
+  // the number at the end.
+  assign err_valid_d = ack_nak || timer_expired || ack_damaged;
+
   always_comb begin
-    err_valid_d = 1'b1;
     err_d = '0;
-    if (limit_exceeded) begin
-      err_d.err_type = ERR_NAK_LIMIT;
-      err_d.info = 16'(start_seq);
-    end else if (ack_nak) begin
+    if (ack_nak) begin
       err_d.err_type = ERR_NAK;
       err_d.info = 16'(ack.seq);
     end else if (timer_expired) begin
@@ -523,8 +523,10 @@ module ro_egress
     end else if (ack_damaged) begin
       err_d.err_type = ERR_ACK_DAMAGED;
       err_d.info = 16'(ack.seq);
-    end else begin
-      err_valid_d = 1'b0;
+    end
+    if (limit_exceeded) begin
+      err_d.err_type = ERR_NAK_LIMIT;
+      err_d.info = 16'(start_seq);
     end
   end
 
