@@ -162,9 +162,9 @@ the requirements and the specification alone.
    * - A write held back by a bank conflict delays the arrival of the heads behind it, which the
        ports do not show exactly.
      - medium
-     - The specification states the delay. The reference model still places arrivals two cycles
-       after the transfer, so the order around a held write is not checked exactly.
-     - open for the reference model, listed in the known issues
+     - The specification states the delay, and which cycles with a held write count. The
+       reference model places every arrival by that rule.
+     - ``held_write``
    * - Quarantine hold had no release register, no flow state and a counter that never counts,
        and a held flow could fill the buffer.
      - high
@@ -183,7 +183,7 @@ the requirements and the specification alone.
      - medium
      - The copy is resent as a stomped tail of zero data with a correct CRC, so the receiver ends
        the packet and the link goes on.
-     - egress unit test; go-back-N models of ``make model``
+     - ``replay_broken_copy``; egress unit test; go-back-N models of ``make model``
    * - Register reset values did not fit the proof size.
      - medium
      - Already handled in the design (reset values come from the parameters); the specification
@@ -200,3 +200,58 @@ the scheduler sees an early end, the order of a release and an arrival, the phi 
 after a parity error, when a flit gets its sequence number, the receiver's ACK delay, the idle
 port of the latency rule, and which ``MAX_PKT_LEN`` the ready rule means). Each is now stated in
 the specification.
+
+Review of the timing and register changes
+-----------------------------------------
+
+Three later changes were reviewed in the same way before their RTL: the selection step without a
+packet-queue lookup by the selected flow and the bank stall decided from registers, the
+acknowledge path and the replay store in a RAM macro, and the per-flow caps with byte strobes and
+the scrub reporting a damaged word once. Changes to the selection step made during its
+implementation (the selected flow chosen from three candidates, k found by comparison, the
+lookups keyed by registered flows and the fresh flag read by the head of the first occupied list)
+were reviewed again afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - The write enables of the packet-queue head array and of its one and empty vectors still
+       followed the list pick, with a fan-out over 512 entries outside the timing estimate.
+     - low
+     - No pop writes a per-flow array in its own cycle. The head update and the clear of a pop
+       are written one cycle later.
+     - ``make synth``; buffer checker (shadow of the packet queues on every pop)
+   * - With NAK_LIMIT at 0, a first replay whose number equals the held repeat number was let
+       through, while the first replay must already be fatal.
+     - medium
+     - The repeat count is compared only when it is not 0, otherwise the limit of 0 decides.
+     - egress unit test (first NAK after reset at NAK_LIMIT 0 and 1); ``nak_limit``
+   * - A new range assertion on the replay pointer fired in the first cycle of every replay.
+     - low
+     - The assertion is checked only after the first cycle of a replay.
+     - egress unit test, replay tests
+   * - The storage table gave the per-flow counts too few read ports.
+     - low
+     - Corrected, and the row follows the per-flow cap entries.
+     - document only
+   * - Top-level tests that passed before would fail until the reference model followed the new
+       register map.
+     - medium
+     - The reference model and the tests follow the specification in the same landing as the RTL.
+     - ``registers``, ``xoff``, ``cap_random``, ``strobes`` and the other register tests
+   * - The scrub mark was cleared on the late intake write path with a 1,024-way decode.
+     - low
+     - The mark is cleared one cycle later from registered copies of the write. A scrub read of
+       an address in the cycle of its write cannot happen, so no report is lost or repeated.
+     - buffer unit test ``fbuf_scrub``; ``make synth``
+   * - The microarchitecture said the multiples of phi are registered at selection, which does
+       not hold for a 1-flit packet of a newly selected flow charged in the next cycle.
+     - low
+     - The charge compares are timed from the table read, and the text says so.
+     - ``make synth``; ``credit_zero``, ``credit_long``
+

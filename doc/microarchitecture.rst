@@ -212,8 +212,10 @@ enqueue into one list, the arriving flow goes first. An enqueue into the empty c
 selection in the same cycle pass the flow straight through, which gives the idle-port latency.
 
 The read engine asks for a new packet when it has none or reads its tail in the cycle. The charge
-k = 1 + floor(-C/phi) is found by comparing -C against phi, 2 phi, up to (q-2) phi of the flow in
-service, which are registered at its selection. The new round is a priority encoder over the
+k = 1 + floor(-C/phi) is found by comparing m phi with n - C for every m below q. The multiples of
+phi are formed in the charge cycle from the table read, because a 1-flit packet of a newly
+selected flow is charged in the cycle right after its selection. The raw and the capped credit are
+both compared, and the cap picks one late. The new round is a priority encoder over the
 occupancy vector rotated by RC.
 
 The selected flow is one of three candidates: the head of the first occupied list from RC, known
