@@ -78,8 +78,14 @@ module ro_egress
   logic ack_good;
   logic ack_damaged;
   logic ack_nak;
-  seq_t ack_distance;
+  window_t ack_distance;
   seq_t sent_count;
+  logic sent_wrapped;
+  logic ack_from_oldest;
+  logic ack_before_next;
+  logic ack_at_next;
+  logic ack_in_sent;
+  logic ack_in_reach;
   logic ack_advance;
   logic nak_accept;
   logic ack_taken;
@@ -203,12 +209,23 @@ module ro_egress
   assign ack_nak = ack_good && ack.nak;
 
   // an ACK is taken for a flit already numbered, a NAK also for the next one
-  assign ack_distance = ack.seq - oldest_seq_q;
+  assign ack_distance = window_t'(ack.seq - oldest_seq_q);
   assign sent_count = next_seq_q - oldest_seq_q;
-  assign ack_advance = ack_good && !ack.nak && (ack_distance < sent_count);
-  assign nak_accept = ack_nak && (ack_distance <= sent_count);
+
+  // The window tests compare the number with o and n directly rather than through the distance,
+  // because a subtraction from the port would put a carry chain ahead of the replay decision.
+  assign sent_wrapped = next_seq_q < oldest_seq_q;
+  assign ack_from_oldest = ack.seq >= oldest_seq_q;
+  assign ack_before_next = ack.seq < next_seq_q;
+  assign ack_at_next = ack.seq == next_seq_q;
+  assign ack_in_sent = sent_wrapped ? (ack_from_oldest || ack_before_next)
+                                    : (ack_from_oldest && ack_before_next);
+  assign ack_in_reach = ack_in_sent || ack_at_next;
+
+  assign ack_advance = ack_good && !ack.nak && ack_in_sent;
+  assign nak_accept = ack_nak && ack_in_reach;
   assign ack_taken = ack_advance || nak_accept;
-  assign acked_count = window_t'(ack_distance) + window_t'(ack_advance);
+  assign acked_count = ack_distance + window_t'(ack_advance);
 
   assign oldest_seq_en = ack_taken;
   assign oldest_seq_d = oldest_seq_q + seq_t'(acked_count);
