@@ -122,6 +122,7 @@ module ro_csr
 
   // address decode taken in the setup phase
   reg_sel_e sel_q;
+  flow_t access_flow_q;
   logic [NUM_COUNTERS-1:0] counter_hit_q;
   logic write_error_q;
   logic write_en;
@@ -245,6 +246,7 @@ module ro_csr
   always_ff @(posedge clk) begin
     if (setup) begin
       sel_q <= reg_sel;
+      access_flow_q <= paddr[2+:FLOW_W];
       counter_hit_q <= counter_hit;
       write_error_q <= write_error;
     end
@@ -393,7 +395,9 @@ module ro_csr
 
   // quanta and caps live in the scheduler and the ingress, read straight from the address bus
   assign csr_sched_quantum_read_flow = paddr[2+:FLOW_W];
-  assign csr_ing_cap_read_flow = paddr[2+:FLOW_W];
+  // the cap read shares the ingress port that re-checks xoff, so it is indexed from a register to
+  // keep the address port off the xoff path
+  assign csr_ing_cap_read_flow = access_flow_q;
 
   // response, one wait state
   assign prdata_d = (access_wait && !pwrite) ? read_value : '0;
