@@ -290,6 +290,12 @@ Tests
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
      - passes
+   * - ``ack_timer``
+     - a 3-flit packet whose first two flits are acknowledged at once and whose last ACK is placed
+       1 cycle before, in and 1 cycle after the cycle in which the replay timer holds 96 (the
+       97th cycle after the first ACK): no timer replay for the first two, one counted and logged
+       for the third
+     - passes
 
 Measured results
 ----------------
@@ -331,6 +337,11 @@ Acknowledges leave in the order they were queued, after the rest of the loop, an
 due together are merged. While the port has not taken the last ACK and no acknowledge is in
 flight, the receiver repeats that ACK every 64 cycles, so a lost ACK costs no timer replay. The
 ``replay_timeout`` test turns the repeat off.
+
+A test can also place an acknowledge of its own for a chosen cycle: an ACK or NAK of a given flit,
+a NAK of a number outside o .. n, which the port counts and logs but ignores, or a damaged
+acknowledge. It replaces whatever the receiver would send in that cycle, so these tests hold the
+receiver's acknowledges or run without traffic.
 
 Replays are predicted exactly in the directed tests, where each NAK starts one replay. The
 ``replay`` and ``replay_timeout`` counters are not compared where any acknowledge may be lost,
@@ -612,7 +623,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``random_errors``
    * - ``c_link_ack_timer``
      - an accepted acknowledge in a cycle in which ``timer_q`` has reached ``REPLAY_TIMEOUT``
-     - waived
+     - ``ack_timer``
    * - ``c_link_nak_reading``
      - an accepted NAK that starts a replay while a new flit read in that cycle or the two before
        (``fbuf_egr_read_issue_s3``) has not left
@@ -664,7 +675,7 @@ The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_ta
 ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
 and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
 
-Six points are waived, each with the test that would hit it:
+Five points are waived, each with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -680,10 +691,6 @@ Six points are waived, each with the test that would hit it:
      - the balance breaks only after a fault in the buffer's counters or links, which no test
        places (the accounting proof covers the balance)
      - a top-level test that forces the free count
-   * - ``c_link_ack_timer``
-     - no test times an acknowledge to the cycle in which the timer expires
-     - ``replay_timeout`` with the ACK held until exactly ``REPLAY_TIMEOUT`` cycles after the last
-       accepted one
    * - ``c_link_nak_next_replay``
      - no receiver in the tests NAKs the next new flit during a replay
      - ``replay_nak_during`` with a NAK of the number after the last flit sent

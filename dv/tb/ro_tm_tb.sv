@@ -3940,6 +3940,143 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // acknowledges placed by a test in a chosen cycle, in place of the receiver's own
+  typedef struct {
+    longint cycle;
+    bit nak;
+    seq_t seq;
+    longint index;
+    bit taken;
+    bit damaged;
+  } placed_ack_t;
+
+  // the access phase of an APB write started after a rising edge completes 3 cycles later
+  localparam longint ApbDoneLag = 3;
+  localparam longint MeetSettle = 24;
+
+  placed_ack_t placed_acks[$];
+  longint apb_done_cycle;
+
+  // runs after the receiver step of the same falling edge
+  always @(negedge clk) begin
+    if (started) begin
+      #(EdgeSkew);
+      if (psel && penable && pready) apb_done_cycle = cycle;
+      while (placed_acks.size() > 0 && placed_acks[0].cycle <= cycle) begin
+        tb_error($sformatf("acknowledge placed for cycle %0d was not driven", placed_acks[0].cycle));
+        void'(placed_acks.pop_front());
+      end
+      if (placed_acks.size() > 0 && placed_acks[0].cycle == cycle + 1) drive_placed_ack();
+    end
+  end
+
+  function automatic void drive_placed_ack();
+    placed_ack_t placed = placed_acks.pop_front();
+    rx_next_ack_valid = 1'b1;
+    rx_next_ack.nak = placed.nak;
+    rx_next_ack.seq = placed.seq;
+    rx_next_ack.check = ack_check(placed.nak, placed.seq);
+    rx_next_ack_nak = placed.nak;
+    rx_next_ack_index = placed.index;
+    rx_next_ack_good = placed.taken && !placed.damaged;
+    if (placed.damaged) begin
+      rx_next_ack.check ^= ACK_CHECK_W'(1);
+      expected_count[CntAckDamaged]++;
+    end else if (placed.nak) begin
+      expected_count[CntNak]++;
+    end
+  endfunction
+
+  // an ACK (nak 0) or NAK of the flit with the given index, accepted by the port
+  function automatic void place_ack(longint at, bit nak, longint index);
+    placed_ack_t placed;
+    placed.cycle = at;
+    placed.nak = nak;
+    placed.seq = seq_t'(index);
+    placed.index = index;
+    placed.taken = 1'b1;
+    placed.damaged = 1'b0;
+    placed_acks.push_back(placed);
+  endfunction
+
+  // a NAK of a number outside o .. n, counted and logged but ignored, or a damaged acknowledge
+  function automatic void place_stray_ack(longint at, seq_t seq, bit damaged);
+    placed_ack_t placed;
+    placed.cycle = at;
+    placed.nak = 1'b1;
+    placed.seq = seq;
+    placed.index = 0;
+    placed.taken = 1'b0;
+    placed.damaged = damaged;
+    placed_acks.push_back(placed);
+  endfunction
+
+  function automatic seq_t stray_seq();
+    return seq_t'(tx_new + 1 + longint'($urandom_range(REPLAY_DEPTH - 1, 0)));
+  endfunction
+
+  task automatic wait_until(longint at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  task automatic wait_flits_sent(longint count);
+    longint start = cycle;
+    while (tx_new < count && cycle < start + RecoveryWait) @(posedge clk);
+    if (tx_new < count) tb_error($sformatf("%0d of %0d flits sent", tx_new, count));
+  endtask
+
+  // a register write whose access completes in the cycle the caller gave
+  task automatic write_at(longint at, logic [15:0] address, logic [31:0] value);
+    wait_until(at - ApbDoneLag);
+    reg_write(address, value);
+    if (apb_done_cycle != at)
+      tb_error($sformatf("write to %04h completed in cycle %0d, planned for %0d", address,
+                         apb_done_cycle, at));
+  endtask
+
+  // The ACK of the last flit is held until the replay timer expires. The timer counts from the
+  // cycle after the last accepted acknowledge a, so it holds T in cycle a + T + 1.
+  task automatic test_ack_timer();
+    int offsets[$] = '{-1, 0, 1};
+    int timeout = REPLAY_TIMEOUT_RESET;
+    int length = 3;
+    longint first;
+    longint base;
+    longint timeouts_before;
+    longint value;
+    replay_counts_exact = 1'b1;
+    rx_ack_repeat = 1'b0;
+    foreach (offsets[i]) begin
+      rx_ack_block = 1'b1;
+      first = tx_new;
+      send(1 + i, length);
+      wait_flits_sent(first + longint'(length));
+      wait_cycles(4);
+
+      // every flit but the last acknowledged, which restarts the timer
+      base = cycle + 2;
+      place_ack(base, 1'b0, tx_new - 2);
+      read_counter(CntReplayTimeout, timeouts_before);
+      place_ack(base + longint'(timeout) + 1 + longint'(offsets[i]), 1'b0, tx_new - 1);
+      wait_until(base + longint'(timeout) + MeetSettle);
+      if (rx_last_ack_taken != base + longint'(timeout) + 1 + longint'(offsets[i]))
+        tb_error($sformatf("last ACK taken in cycle %0d", rx_last_ack_taken));
+      wait_drain();
+      read_counter(CntReplayTimeout, value);
+      $display("MEASURE ack_timer offset %0d timer replays %0d", offsets[i], value - timeouts_before);
+      if (value - timeouts_before != longint'(offsets[i] > 0))
+        tb_error($sformatf("ACK %0d cycles after the expiry: %0d timer replays, expected %0d",
+                           offsets[i], value - timeouts_before, offsets[i] > 0));
+      if (offsets[i] > 0) begin
+        expect_replay(1'b1);
+        find_log_entry(ERR_REPLAY_TIMEOUT, -1);
+      end
+      rx_ack_block = 1'b0;
+    end
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4237,6 +4374,10 @@ module ro_tm_tb;
       "scrub_double": begin
         cycle_limit = 40_000;
         test_scrub_double();
+      end
+      "ack_timer": begin
+        cycle_limit = 40_000;
+        test_ack_timer();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
