@@ -296,6 +296,11 @@ Tests
        97th cycle after the first ACK): no timer replay for the first two, one counted and logged
        for the third
      - passes
+   * - ``nak_next_replay``
+     - credits and ACKs held until ``LINK_CREDITS`` flits are out, a NAK of the oldest starts a
+       replay that waits for credits, then a NAK of the next new number, twice with
+       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
+     - passes (no flit resent at either size)
 
 Measured results
 ----------------
@@ -636,7 +641,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``ack`` (proof size)
    * - ``c_link_nak_next_replay``
      - an accepted NAK of ``next_seq_q`` during a replay
-     - waived
+     - ``nak_next_replay``
    * - ``c_link_window_full``
      - a replay that starts with ``window_q`` at ``REPLAY_DEPTH``
      - ``random_link``
@@ -675,7 +680,7 @@ The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_ta
 ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
 and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
 
-Five points are waived, each with the test that would hit it:
+Four points are waived, each with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -691,9 +696,6 @@ Five points are waived, each with the test that would hit it:
      - the balance breaks only after a fault in the buffer's counters or links, which no test
        places (the accounting proof covers the balance)
      - a top-level test that forces the free count
-   * - ``c_link_nak_next_replay``
-     - no receiver in the tests NAKs the next new flit during a replay
-     - ``replay_nak_during`` with a NAK of the number after the last flit sent
    * - ``c_meet_irq_clear``
      - the tests write IRQ_STATUS only while no event is due
      - ``registers`` clearing IRQ_STATUS.LINK while damaged acknowledges arrive every cycle

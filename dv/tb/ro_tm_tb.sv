@@ -4077,6 +4077,51 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // A replay from o waits for credits when a NAK of n arrives, which acknowledges every flit and
+  // ends the replay. Only replayed flits already read may still leave.
+  task automatic test_nak_next_replay();
+    int length = (MAX_PKT_LEN < 8) ? MAX_PKT_LEN : 8;
+    longint first;
+    longint replayed_before;
+    longint burst;
+    replay_counts_exact = 1'b1;
+    rx_ack_repeat = 1'b0;
+    // the timer would start a replay of its own while every ACK is held
+    reg_write(RegReplayTimeout, 0);
+    for (int round = 0; round < 2; round++) begin
+      rx_ack_block = 1'b1;
+      rx_hold = 1'b1;
+      first = tx_new;
+      burst = longint'(LINK_CREDITS);
+      for (int k = 0; k < LINK_CREDITS / length; k++) send(1 + k % 3, length);
+      wait_flits_sent(first + burst);
+      wait_cycles(8);
+
+      // replay from o with no credit left
+      place_ack(cycle + 2, 1'b1, first + longint'(round));
+      expected_count[CntReplay]++;
+      wait_cycles(12);
+      replayed_before = tx_replayed;
+      place_ack(cycle + 2, 1'b1, tx_new);
+      wait_cycles(12);
+      if (rx_acked != tx_new) tb_error($sformatf("%0d flits left unacknowledged", tx_new - rx_acked));
+
+      rx_hold = 1'b0;
+      rx_ack_block = 1'b0;
+      for (int k = 0; k < 4; k++) send(1 + k % 3, random_range(1, length));
+      wait_crossbar_idle();
+      wait_drain();
+      wait_link_settled();
+      $display("MEASURE nak_next_replay %0d replayed flits after the NAK of n",
+               tx_replayed - replayed_before);
+      if (tx_replayed - replayed_before > 2)
+        tb_error($sformatf("%0d flits replayed after the NAK of n", tx_replayed - replayed_before));
+    end
+    find_log_entry(ERR_NAK, -1);
+    reg_write(RegReplayTimeout, REPLAY_TIMEOUT_RESET);
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4378,6 +4423,10 @@ module ro_tm_tb;
       "ack_timer": begin
         cycle_limit = 40_000;
         test_ack_timer();
+      end
+      "nak_next_replay": begin
+        cycle_limit = 40_000;
+        test_nak_next_replay();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
