@@ -301,6 +301,11 @@ Tests
        replay that waits for credits, then a NAK of the next new number, twice with
        ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
      - passes (no flit resent at either size)
+   * - ``irq_clear_meet``
+     - IRQ_STATUS.LINK cleared by a write that completes from 16 cycles after to 2 cycles before
+       an ignored NAK: the bit stays set for a NAK on the port in the write's cycle or later and
+       is cleared by a write 16 cycles after the NAK
+     - passes (the bit stays set for a NAK up to 2 cycles before the write)
 
 Measured results
 ----------------
@@ -617,7 +622,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
    * - ``c_meet_irq_clear``
      - an APB write completing to IRQ_STATUS with a 1 in a bit whose event is set in
        ``all_events`` in that cycle
-     - waived
+     - ``irq_clear_meet``
    * - ``c_meet_log_pop``
      - ``csr_guard_log_pop`` while a report reaches the error log
      - waived
@@ -680,7 +685,7 @@ The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_ta
 ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
 and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
 
-Four points are waived, each with the test that would hit it:
+Three points are waived, each with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -696,9 +701,6 @@ Four points are waived, each with the test that would hit it:
      - the balance breaks only after a fault in the buffer's counters or links, which no test
        places (the accounting proof covers the balance)
      - a top-level test that forces the free count
-   * - ``c_meet_irq_clear``
-     - the tests write IRQ_STATUS only while no event is due
-     - ``registers`` clearing IRQ_STATUS.LINK while damaged acknowledges arrive every cycle
    * - ``c_meet_log_pop``
      - the tests pop the error log only while no error is reported
      - ``registers`` popping the log while parity errors arrive every few cycles

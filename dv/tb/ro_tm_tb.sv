@@ -4122,6 +4122,37 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // IRQ_STATUS.LINK is cleared while a NAK arrives near the write. A NAK at or after the cycle of
+  // the write must leave the bit set, one long before it must not.
+  task automatic test_irq_clear_meet();
+    int offsets[$] = '{-16, -6, -5, -4, -3, -2, -1, 0, 1, 2};
+    logic [31:0] value;
+    longint done;
+    reg_write(RegIrqEnable, word(1 << IRQ_LINK));
+    foreach (offsets[i]) begin
+      place_stray_ack(cycle + 2, stray_seq(), 1'b0);
+      wait_cycles(MeetSettle);
+      reg_read(RegIrqStatus, value);
+      if (!value[IRQ_LINK]) tb_error("IRQ_STATUS.LINK not set by a NAK");
+
+      done = cycle + MeetSettle;
+      place_stray_ack(done + longint'(offsets[i]), stray_seq(), 1'b0);
+      write_at(done, RegIrqStatus, word(1 << IRQ_LINK));
+      wait_cycles(MeetSettle);
+      reg_read(RegIrqStatus, value);
+      $display("MEASURE irq_clear offset %0d link bit %0d", offsets[i], value[IRQ_LINK]);
+      if (offsets[i] >= 0 && !value[IRQ_LINK])
+        tb_error($sformatf("IRQ_STATUS.LINK cleared by a write %0d cycles before a NAK", offsets[i]));
+      if (offsets[i] <= -16 && value[IRQ_LINK])
+        tb_error($sformatf("IRQ_STATUS.LINK kept by a write %0d cycles after a NAK", -offsets[i]));
+      if (value[IRQ_LINK] !== irq) tb_error("irq does not follow IRQ_STATUS.LINK");
+      reg_write(RegIrqStatus, word(1 << IRQ_LINK));
+    end
+    for (int i = 0; i < ERRLOG_DEPTH; i++) reg_write(RegErrlogPop, 0);
+    reg_write(RegErrlogCtrl, 1);
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4427,6 +4458,10 @@ module ro_tm_tb;
       "nak_next_replay": begin
         cycle_limit = 40_000;
         test_nak_next_replay();
+      end
+      "irq_clear_meet": begin
+        cycle_limit = 40_000;
+        test_irq_clear_meet();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
