@@ -306,6 +306,11 @@ Tests
        an ignored NAK: the bit stays set for a NAK on the port in the write's cycle or later and
        is cleared by a write 16 cycles after the NAK
      - passes (the bit stays set for a NAK up to 2 cycles before the write)
+   * - ``log_pop_meet``
+     - the error log, holding one damaged-acknowledge entry, popped by a write that completes
+       from 6 cycles before to 2 cycles after an ignored NAK: one entry left, the NAK with its
+       number
+     - passes
 
 Measured results
 ----------------
@@ -625,7 +630,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``irq_clear_meet``
    * - ``c_meet_log_pop``
      - ``csr_guard_log_pop`` while a report reaches the error log
-     - waived
+     - ``log_pop_meet``
    * - ``c_meet_log_two``
      - two or more reports to the error log in one cycle (``ing_guard_err_valid``,
        ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
@@ -685,7 +690,7 @@ The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_ta
 ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
 and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
 
-Three points are waived, each with the test that would hit it:
+Two points are waived, each with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -701,9 +706,6 @@ Three points are waived, each with the test that would hit it:
      - the balance breaks only after a fault in the buffer's counters or links, which no test
        places (the accounting proof covers the balance)
      - a top-level test that forces the free count
-   * - ``c_meet_log_pop``
-     - the tests pop the error log only while no error is reported
-     - ``registers`` popping the log while parity errors arrive every few cycles
 
 Not covered
 -----------

@@ -4153,6 +4153,35 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // The log holds one entry when it is popped near a NAK. Whatever their order, the pop removes
+  // the old entry and the NAK is logged.
+  task automatic test_log_pop_meet();
+    int offsets[$] = '{-6, -5, -4, -3, -2, -1, 0, 1, 2};
+    logic [31:0] value;
+    longint done;
+    seq_t seq;
+    foreach (offsets[i]) begin
+      place_stray_ack(cycle + 2, stray_seq(), 1'b1);
+      wait_cycles(MeetSettle);
+
+      done = cycle + MeetSettle;
+      seq = stray_seq();
+      place_stray_ack(done + longint'(offsets[i]), seq, 1'b0);
+      write_at(done, RegErrlogPop, $urandom);
+      wait_cycles(MeetSettle);
+      reg_read(RegStatus, value);
+      if (value[12:8] != 5'd1 || value[16])
+        tb_error($sformatf("STATUS %08h after a pop near a NAK, expected one entry", value));
+      reg_read(RegErrlogEntry, value);
+      if (err_type_e'(value[3:0]) != ERR_NAK || value[31:16] != 16'(seq))
+        tb_error($sformatf("error log entry %08h after a pop %0d cycles before a NAK of %0d", value,
+                           offsets[i], seq));
+      reg_write(RegErrlogPop, 0);
+      reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    end
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4462,6 +4491,10 @@ module ro_tm_tb;
       "irq_clear_meet": begin
         cycle_limit = 40_000;
         test_irq_clear_meet();
+      end
+      "log_pop_meet": begin
+        cycle_limit = 40_000;
+        test_log_pop_meet();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
