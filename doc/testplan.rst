@@ -311,6 +311,18 @@ Tests
        from 6 cycles before to 2 cycles after an ignored NAK: one entry left, the NAK with its
        number
      - passes
+   * - ``flowtab_parity``
+     - the credit word of an idle flow with C = 1 and EC = RC damaged through the flow table's
+       fault hook, then that flow and another sending 1-flit packets behind a held link with
+       CTRL.QUARANTINE_HOLD set, for two flows in turn: one ``flowtab_parity`` count, log type 8
+       with the flow, FLOWTAB interrupt, nothing lost or held, the order checked by the model
+       with the fresh quantum
+     - passes
+   * - ``flowtab_parity_ahead``
+     - the same after a packet of a whole quantum, so that EC is one round ahead of RC when the
+       damaged word is read at the activation
+     - fails, a known issue: the flow stays in list EC mod q and gets the fresh quantum only when
+       it is selected, where the specification gives EC = RC at the activation
 
 Measured results
 ----------------
@@ -525,6 +537,10 @@ Replay copies are damaged through the same hook of the replay RAM at
 word. The hook is reached through one function of the testbench (``flip_replay_bit``), so only
 that line follows the instance when the replay store moves.
 
+The flow table's credit words are damaged through the same hook of
+``dut.u_flowtab.u_credit_ram``, one entry per flow, whose fault lasts until the flow's credit is
+written again.
+
 The testbench cannot see which entry holds which flit, so it picks random entries and reads the
 effect from the link and the counters. An entry is hit at most once per test, because two faults
 in one code word would make a single-bit test uncorrectable. The single-bit faults of
@@ -687,10 +703,10 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
 
 The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
 ``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),
-``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
-and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
+``flowtab_parity`` (8), ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and
+``nak_limit`` (11 to 13) and ``xoff`` (15). Type 7 is not used. Type 14 (accounting) is waived.
 
-Two points are waived, each with the test that would hit it:
+One point is waived, with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -698,18 +714,16 @@ Two points are waived, each with the test that would hit it:
    * - Point
      - Reason
      - Test that would hit it
-   * - ``c_error_flowtab_parity``
-     - the flow table cannot be damaged from the ports, and ``ro_cover`` is bound to ``ro_tm``
-       only
-     - the scheduler unit test (``tb_sched``, ``all``) injects and checks the report
    * - ``c_error_accounting``
-     - the balance breaks only after a fault in the buffer's counters or links, which no test
-       places (the accounting proof covers the balance)
-     - a top-level test that forces the free count
+     - the balance breaks only after a fault in the buffer's counters or links. The testbench
+       places faults only in the buffer data, replay copy and flow table credit RAMs, which leave
+       the balance intact (the accounting proof covers the balance)
+     - a top-level test with a fault hook on the buffer's free count or links
 
 Not covered
 -----------
 
-Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. An uncorrectable error in the stored fields of a replay copy, which sends
-the stomped tail with ``flow`` and ``head`` as read, is tested only in the egress unit test.
+Flowtab parity errors in the EC and phi words and the aging sweep's reports are left to the
+scheduler unit testbench, and the top-level tests damage the credit word only. An uncorrectable
+error in the stored fields of a replay copy, which sends the stomped tail with ``flow`` and
+``head`` as read, is tested only in the egress unit test.

@@ -122,6 +122,11 @@ does not compare ``ecc_corrected``, ``flowtab_parity``, ERRLOG_ENTRY, the log fi
 the IRQ_STATUS bits that follow them. Error log types 11, 12 and 13 of the link are not predicted
 either. ``ecc_uncorrectable`` is compared as described under "Early ends".
 
+A test that damages the credit word of a flow in the flow table tells the model so. The flow's
+next activation rewrites the word, and when that activation is not fresh it reads the word, so
+the model makes it fresh (C = phi, EC = RC) as the interface specification gives for a flowtab
+parity error on a used value.
+
 ``nak`` and ``replay`` are counted when the NAK arrives, and ``replay`` and ``replay_timeout``
 when the first copy of a timer replay leaves. While the timer may have expired without a copy on
 the link yet, these two counters and the LINK bit of IRQ_STATUS may read one higher. After the NAK

@@ -678,6 +678,7 @@ package ro_ref_pkg;
     int cap_base[NUM_FLOWS];
     quantum_write_t cap_writes[NUM_FLOWS][$];
     bit cap_flows[int];
+    bit credit_faults[int];
     int buffer_faults;
     int irq_write_cycle;
     quantum_write_t hold_writes[$];
@@ -2193,6 +2194,21 @@ package ro_ref_pkg;
       if (quantum_writes[flow][k].cycle <= cycle) other = quantum_writes[flow][k].value;
     endfunction
 
+    // A damaged credit word is rewritten by the next activation. When that activation is not
+    // fresh it reads the word, and the flow gets a fresh quantum as a stale flow does.
+    function void note_credit_fault(int flow);
+      credit_faults[flow] = 1;
+    endfunction
+
+    function void take_credit_fault(int flow);
+      credit_faults.delete(flow);
+      foreach (branches[b]) begin
+        if (branches[b].state[flow] != FLOW_IDLE) continue;
+        if (!branches[b].is_fresh(flow)) note(1, $sformatf("damaged credit of flow %0d read", flow));
+        branches[b].stale[flow] = 1;
+      end
+    endfunction
+
     function void schedule(int cycle);
       ro_ref_packet packet = null;
       ro_ref_packet charged = null;
@@ -2213,6 +2229,8 @@ package ro_ref_pkg;
         charges.delete(cycle);
         charge_kind.delete(cycle);
       end
+
+      if (packet != null && credit_faults.exists(packet.flow)) take_credit_fault(packet.flow);
 
       foreach (branches[b]) begin
         ro_ref_sched sched = branches[b];

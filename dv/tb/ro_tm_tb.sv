@@ -3950,6 +3950,7 @@ module ro_tm_tb;
     bit damaged;
   } placed_ack_t;
 
+  localparam int CntFlowtabParity = 14;
   // the access phase of an APB write started after a rising edge completes 3 cycles later
   localparam longint ApbDoneLag = 3;
   localparam longint MeetSettle = 24;
@@ -4179,6 +4180,48 @@ module ro_tm_tb;
       reg_write(RegErrlogPop, 0);
       reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
     end
+    check_counters();
+  endtask
+
+  // The credit word of an idle flow is damaged in the flow table. Its next activation is not
+  // fresh, so the word is used and the flow must get a fresh quantum (C = phi, EC = RC) even with
+  // the hold set. A first packet of quantum - 1 flits leaves EC = RC, one of a whole quantum
+  // leaves EC one round ahead, which the fresh quantum brings back to RC.
+  task automatic test_flowtab_parity(bit ahead);
+    int damaged_flows[2] = '{1, 0};
+    int other_flow = 2;
+    int blocker_flow = 3;
+    int quantum = ahead ? QUANTUM_MIN : QUANTUM_MIN + 3;
+    int length = ahead ? quantum : quantum - 1;
+    reg_write(RegCtrl, 1);
+    reg_write(RegIrqEnable, word(1 << IRQ_FLOWTAB));
+    set_quantum(other_flow, quantum);
+    foreach (damaged_flows[round]) begin
+      int flow = damaged_flows[round];
+      set_quantum(flow, quantum);
+      send(flow, length);
+      wait_crossbar_idle();
+      wait_drain();
+      model.note_credit_fault(flow);
+      dut.u_flowtab.u_credit_ram.flip_bit(flow, round);
+      expected_count[CntFlowtabParity]++;
+
+      // both flows backlogged behind a packet that holds the link, in 1-flit packets
+      freeze_link(blocker_flow);
+      for (int k = 0; k < quantum + 2; k++) begin
+        send(flow, 1);
+        send(other_flow, 1);
+      end
+      thaw_link();
+      wait_crossbar_idle();
+      wait_drain();
+      wait_link_settled();
+      find_log_entry(ERR_FLOWTAB_PARITY, flow);
+      reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+    end
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    check_irq_bit(IRQ_FLOWTAB, "FLOWTAB");
+    reg_write(RegCtrl, 0);
     check_counters();
   endtask
 
@@ -4495,6 +4538,10 @@ module ro_tm_tb;
       "log_pop_meet": begin
         cycle_limit = 40_000;
         test_log_pop_meet();
+      end
+      "flowtab_parity", "flowtab_parity_ahead": begin
+        cycle_limit = 40_000;
+        test_flowtab_parity(test_name == "flowtab_parity_ahead");
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
