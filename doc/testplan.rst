@@ -290,6 +290,39 @@ Tests
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
        full-rate load, recovery measured for each
      - passes
+   * - ``ack_timer``
+     - a 3-flit packet whose first two flits are acknowledged at once and whose last ACK is placed
+       1 cycle before, in and 1 cycle after the cycle in which the replay timer holds 96 (the
+       97th cycle after the first ACK): no timer replay for the first two, one counted and logged
+       for the third
+     - passes
+   * - ``nak_next_replay``
+     - credits and ACKs held until ``LINK_CREDITS`` flits are out, a NAK of the oldest starts a
+       replay that waits for credits, then a NAK of the next new number, twice with
+       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
+     - passes (no flit resent at either size)
+   * - ``irq_clear_meet``
+     - IRQ_STATUS.LINK cleared by a write that completes from 16 cycles after to 2 cycles before
+       an ignored NAK: the bit stays set for a NAK on the port in the write's cycle or later and
+       is cleared by a write 16 cycles after the NAK
+     - passes (the bit stays set for a NAK up to 2 cycles before the write)
+   * - ``log_pop_meet``
+     - the error log, holding one damaged-acknowledge entry, popped by a write that completes
+       from 6 cycles before to 2 cycles after an ignored NAK: one entry left, the NAK with its
+       number
+     - passes
+   * - ``flowtab_parity``
+     - the credit word of an idle flow with C = 1 and EC = RC damaged through the flow table's
+       fault hook, then that flow and another sending 1-flit packets behind a held link with
+       CTRL.QUARANTINE_HOLD set, for two flows in turn: one ``flowtab_parity`` count, log type 8
+       with the flow, FLOWTAB interrupt, nothing lost or held, the order checked by the model
+       with the fresh quantum
+     - passes
+   * - ``flowtab_parity_ahead``
+     - the same after a packet of a whole quantum, so that EC is one round ahead of RC when the
+       damaged word is read at the activation
+     - fails, a known issue: the flow stays in list EC mod q and gets the fresh quantum only when
+       it is selected, where the specification gives EC = RC at the activation
 
 Measured results
 ----------------
@@ -331,6 +364,11 @@ Acknowledges leave in the order they were queued, after the rest of the loop, an
 due together are merged. While the port has not taken the last ACK and no acknowledge is in
 flight, the receiver repeats that ACK every 64 cycles, so a lost ACK costs no timer replay. The
 ``replay_timeout`` test turns the repeat off.
+
+A test can also place an acknowledge of its own for a chosen cycle: an ACK or NAK of a given flit,
+a NAK of a number outside o .. n, which the port counts and logs but ignores, or a damaged
+acknowledge. It replaces whatever the receiver would send in that cycle, so these tests hold the
+receiver's acknowledges or run without traffic.
 
 Replays are predicted exactly in the directed tests, where each NAK starts one replay. The
 ``replay`` and ``replay_timeout`` counters are not compared where any acknowledge may be lost,
@@ -499,6 +537,10 @@ Replay copies are damaged through the same hook of the replay RAM at
 word. The hook is reached through one function of the testbench (``flip_replay_bit``), so only
 that line follows the instance when the replay store moves.
 
+The flow table's credit words are damaged through the same hook of
+``dut.u_flowtab.u_credit_ram``, one entry per flow, whose fault lasts until the flow's credit is
+written again.
+
 The testbench cannot see which entry holds which flit, so it picks random entries and reads the
 effect from the link and the counters. An entry is hit at most once per test, because two faults
 in one code word would make a single-bit test uncorrectable. The single-bit faults of
@@ -601,10 +643,10 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
    * - ``c_meet_irq_clear``
      - an APB write completing to IRQ_STATUS with a 1 in a bit whose event is set in
        ``all_events`` in that cycle
-     - waived
+     - ``irq_clear_meet``
    * - ``c_meet_log_pop``
      - ``csr_guard_log_pop`` while a report reaches the error log
-     - waived
+     - ``log_pop_meet``
    * - ``c_meet_log_two``
      - two or more reports to the error log in one cycle (``ing_guard_err_valid``,
        ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
@@ -612,7 +654,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``random_errors``
    * - ``c_link_ack_timer``
      - an accepted acknowledge in a cycle in which ``timer_q`` has reached ``REPLAY_TIMEOUT``
-     - waived
+     - ``ack_timer``
    * - ``c_link_nak_reading``
      - an accepted NAK that starts a replay while a new flit read in that cycle or the two before
        (``fbuf_egr_read_issue_s3``) has not left
@@ -625,7 +667,7 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``ack`` (proof size)
    * - ``c_link_nak_next_replay``
      - an accepted NAK of ``next_seq_q`` during a replay
-     - waived
+     - ``nak_next_replay``
    * - ``c_link_window_full``
      - a replay that starts with ``window_q`` at ``REPLAY_DEPTH``
      - ``random_link``
@@ -661,10 +703,10 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
 
 The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
 ``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),
-``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and ``nak_limit`` (11 to 13)
-and ``xoff`` (15). Type 7 is not used. Types 8 (flowtab parity) and 14 (accounting) are waived.
+``flowtab_parity`` (8), ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and
+``nak_limit`` (11 to 13) and ``xoff`` (15). Type 7 is not used. Type 14 (accounting) is waived.
 
-Six points are waived, each with the test that would hit it:
+One point is waived, with the test that would hit it:
 
 .. list-table::
    :header-rows: 1
@@ -672,31 +714,16 @@ Six points are waived, each with the test that would hit it:
    * - Point
      - Reason
      - Test that would hit it
-   * - ``c_error_flowtab_parity``
-     - the flow table cannot be damaged from the ports, and ``ro_cover`` is bound to ``ro_tm``
-       only
-     - the scheduler unit test (``tb_sched``, ``all``) injects and checks the report
    * - ``c_error_accounting``
-     - the balance breaks only after a fault in the buffer's counters or links, which no test
-       places (the accounting proof covers the balance)
-     - a top-level test that forces the free count
-   * - ``c_link_ack_timer``
-     - no test times an acknowledge to the cycle in which the timer expires
-     - ``replay_timeout`` with the ACK held until exactly ``REPLAY_TIMEOUT`` cycles after the last
-       accepted one
-   * - ``c_link_nak_next_replay``
-     - no receiver in the tests NAKs the next new flit during a replay
-     - ``replay_nak_during`` with a NAK of the number after the last flit sent
-   * - ``c_meet_irq_clear``
-     - the tests write IRQ_STATUS only while no event is due
-     - ``registers`` clearing IRQ_STATUS.LINK while damaged acknowledges arrive every cycle
-   * - ``c_meet_log_pop``
-     - the tests pop the error log only while no error is reported
-     - ``registers`` popping the log while parity errors arrive every few cycles
+     - the balance breaks only after a fault in the buffer's counters or links. The testbench
+       places faults only in the buffer data, replay copy and flow table credit RAMs, which leave
+       the balance intact (the accounting proof covers the balance)
+     - a top-level test with a fault hook on the buffer's free count or links
 
 Not covered
 -----------
 
-Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. An uncorrectable error in the stored fields of a replay copy, which sends
-the stomped tail with ``flow`` and ``head`` as read, is tested only in the egress unit test.
+Flowtab parity errors in the EC and phi words and the aging sweep's reports are left to the
+scheduler unit testbench, and the top-level tests damage the credit word only. An uncorrectable
+error in the stored fields of a replay copy, which sends the stomped tail with ``flow`` and
+``head`` as read, is tested only in the egress unit test.

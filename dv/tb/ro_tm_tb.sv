@@ -3941,6 +3941,291 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // acknowledges placed by a test in a chosen cycle, in place of the receiver's own
+  typedef struct {
+    longint cycle;
+    bit nak;
+    seq_t seq;
+    longint index;
+    bit taken;
+    bit damaged;
+  } placed_ack_t;
+
+  localparam int CntFlowtabParity = 14;
+  // the access phase of an APB write started after a rising edge completes 3 cycles later
+  localparam longint ApbDoneLag = 3;
+  localparam longint MeetSettle = 24;
+
+  placed_ack_t placed_acks[$];
+  longint apb_done_cycle;
+
+  // runs after the receiver step of the same falling edge
+  always @(negedge clk) begin
+    if (started) begin
+      #(EdgeSkew);
+      if (psel && penable && pready) apb_done_cycle = cycle;
+      while (placed_acks.size() > 0 && placed_acks[0].cycle <= cycle) begin
+        tb_error($sformatf("acknowledge placed for cycle %0d was not driven", placed_acks[0].cycle));
+        void'(placed_acks.pop_front());
+      end
+      if (placed_acks.size() > 0 && placed_acks[0].cycle == cycle + 1) drive_placed_ack();
+    end
+  end
+
+  function automatic void drive_placed_ack();
+    placed_ack_t placed = placed_acks.pop_front();
+    rx_next_ack_valid = 1'b1;
+    rx_next_ack.nak = placed.nak;
+    rx_next_ack.seq = placed.seq;
+    rx_next_ack.check = ack_check(placed.nak, placed.seq);
+    rx_next_ack_nak = placed.nak;
+    rx_next_ack_index = placed.index;
+    rx_next_ack_good = placed.taken && !placed.damaged;
+    if (placed.damaged) begin
+      rx_next_ack.check ^= ACK_CHECK_W'(1);
+      expected_count[CntAckDamaged]++;
+    end else if (placed.nak) begin
+      expected_count[CntNak]++;
+    end
+  endfunction
+
+  // an ACK (nak 0) or NAK of the flit with the given index, accepted by the port
+  function automatic void place_ack(longint at, bit nak, longint index);
+    placed_ack_t placed;
+    placed.cycle = at;
+    placed.nak = nak;
+    placed.seq = seq_t'(index);
+    placed.index = index;
+    placed.taken = 1'b1;
+    placed.damaged = 1'b0;
+    placed_acks.push_back(placed);
+  endfunction
+
+  // a NAK of a number outside o .. n, counted and logged but ignored, or a damaged acknowledge
+  function automatic void place_stray_ack(longint at, seq_t seq, bit damaged);
+    placed_ack_t placed;
+    placed.cycle = at;
+    placed.nak = 1'b1;
+    placed.seq = seq;
+    placed.index = 0;
+    placed.taken = 1'b0;
+    placed.damaged = damaged;
+    placed_acks.push_back(placed);
+  endfunction
+
+  function automatic seq_t stray_seq();
+    return seq_t'(tx_new + 1 + longint'($urandom_range(REPLAY_DEPTH - 1, 0)));
+  endfunction
+
+  task automatic wait_until(longint at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  task automatic wait_flits_sent(longint count);
+    longint start = cycle;
+    while (tx_new < count && cycle < start + RecoveryWait) @(posedge clk);
+    if (tx_new < count) tb_error($sformatf("%0d of %0d flits sent", tx_new, count));
+  endtask
+
+  // a register write whose access completes in the cycle the caller gave
+  task automatic write_at(longint at, logic [15:0] address, logic [31:0] value);
+    wait_until(at - ApbDoneLag);
+    reg_write(address, value);
+    if (apb_done_cycle != at)
+      tb_error($sformatf("write to %04h completed in cycle %0d, planned for %0d", address,
+                         apb_done_cycle, at));
+  endtask
+
+  // The ACK of the last flit is held until the replay timer expires. The timer counts from the
+  // cycle after the last accepted acknowledge a, so it holds T in cycle a + T + 1.
+  task automatic test_ack_timer();
+    int offsets[$] = '{-1, 0, 1};
+    int timeout = REPLAY_TIMEOUT_RESET;
+    int length = 3;
+    longint first;
+    longint base;
+    longint timeouts_before;
+    longint value;
+    replay_counts_exact = 1'b1;
+    rx_ack_repeat = 1'b0;
+    foreach (offsets[i]) begin
+      rx_ack_block = 1'b1;
+      first = tx_new;
+      send(1 + i, length);
+      wait_flits_sent(first + longint'(length));
+      wait_cycles(4);
+
+      // every flit but the last acknowledged, which restarts the timer
+      base = cycle + 2;
+      place_ack(base, 1'b0, tx_new - 2);
+      read_counter(CntReplayTimeout, timeouts_before);
+      place_ack(base + longint'(timeout) + 1 + longint'(offsets[i]), 1'b0, tx_new - 1);
+      wait_until(base + longint'(timeout) + MeetSettle);
+      if (rx_last_ack_taken != base + longint'(timeout) + 1 + longint'(offsets[i]))
+        tb_error($sformatf("last ACK taken in cycle %0d", rx_last_ack_taken));
+      wait_drain();
+      read_counter(CntReplayTimeout, value);
+      $display("MEASURE ack_timer offset %0d timer replays %0d", offsets[i], value - timeouts_before);
+      if (value - timeouts_before != longint'(offsets[i] > 0))
+        tb_error($sformatf("ACK %0d cycles after the expiry: %0d timer replays, expected %0d",
+                           offsets[i], value - timeouts_before, offsets[i] > 0));
+      if (offsets[i] > 0) begin
+        expect_replay(1'b1);
+        find_log_entry(ERR_REPLAY_TIMEOUT, -1);
+      end
+      rx_ack_block = 1'b0;
+    end
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    check_counters();
+  endtask
+
+  // A replay from o waits for credits when a NAK of n arrives, which acknowledges every flit and
+  // ends the replay. Only replayed flits already read may still leave.
+  task automatic test_nak_next_replay();
+    int length = (MAX_PKT_LEN < 8) ? MAX_PKT_LEN : 8;
+    longint first;
+    longint replayed_before;
+    longint burst;
+    replay_counts_exact = 1'b1;
+    rx_ack_repeat = 1'b0;
+    // the timer would start a replay of its own while every ACK is held
+    reg_write(RegReplayTimeout, 0);
+    for (int round = 0; round < 2; round++) begin
+      rx_ack_block = 1'b1;
+      rx_hold = 1'b1;
+      first = tx_new;
+      burst = longint'(LINK_CREDITS);
+      for (int k = 0; k < LINK_CREDITS / length; k++) send(1 + k % 3, length);
+      wait_flits_sent(first + burst);
+      wait_cycles(8);
+
+      // replay from o with no credit left
+      place_ack(cycle + 2, 1'b1, first + longint'(round));
+      expected_count[CntReplay]++;
+      wait_cycles(12);
+      replayed_before = tx_replayed;
+      place_ack(cycle + 2, 1'b1, tx_new);
+      wait_cycles(12);
+      if (rx_acked != tx_new) tb_error($sformatf("%0d flits left unacknowledged", tx_new - rx_acked));
+
+      rx_hold = 1'b0;
+      rx_ack_block = 1'b0;
+      for (int k = 0; k < 4; k++) send(1 + k % 3, random_range(1, length));
+      wait_crossbar_idle();
+      wait_drain();
+      wait_link_settled();
+      $display("MEASURE nak_next_replay %0d replayed flits after the NAK of n",
+               tx_replayed - replayed_before);
+      if (tx_replayed - replayed_before > 2)
+        tb_error($sformatf("%0d flits replayed after the NAK of n", tx_replayed - replayed_before));
+    end
+    find_log_entry(ERR_NAK, -1);
+    reg_write(RegReplayTimeout, REPLAY_TIMEOUT_RESET);
+    check_counters();
+  endtask
+
+  // IRQ_STATUS.LINK is cleared while a NAK arrives near the write. A NAK at or after the cycle of
+  // the write must leave the bit set, one long before it must not.
+  task automatic test_irq_clear_meet();
+    int offsets[$] = '{-16, -6, -5, -4, -3, -2, -1, 0, 1, 2};
+    logic [31:0] value;
+    longint done;
+    reg_write(RegIrqEnable, word(1 << IRQ_LINK));
+    foreach (offsets[i]) begin
+      place_stray_ack(cycle + 2, stray_seq(), 1'b0);
+      wait_cycles(MeetSettle);
+      reg_read(RegIrqStatus, value);
+      if (!value[IRQ_LINK]) tb_error("IRQ_STATUS.LINK not set by a NAK");
+
+      done = cycle + MeetSettle;
+      place_stray_ack(done + longint'(offsets[i]), stray_seq(), 1'b0);
+      write_at(done, RegIrqStatus, word(1 << IRQ_LINK));
+      wait_cycles(MeetSettle);
+      reg_read(RegIrqStatus, value);
+      $display("MEASURE irq_clear offset %0d link bit %0d", offsets[i], value[IRQ_LINK]);
+      if (offsets[i] >= 0 && !value[IRQ_LINK])
+        tb_error($sformatf("IRQ_STATUS.LINK cleared by a write %0d cycles before a NAK", offsets[i]));
+      if (offsets[i] <= -16 && value[IRQ_LINK])
+        tb_error($sformatf("IRQ_STATUS.LINK kept by a write %0d cycles after a NAK", -offsets[i]));
+      if (value[IRQ_LINK] !== irq) tb_error("irq does not follow IRQ_STATUS.LINK");
+      reg_write(RegIrqStatus, word(1 << IRQ_LINK));
+    end
+    for (int i = 0; i < ERRLOG_DEPTH; i++) reg_write(RegErrlogPop, 0);
+    reg_write(RegErrlogCtrl, 1);
+    check_counters();
+  endtask
+
+  // The log holds one entry when it is popped near a NAK. Whatever their order, the pop removes
+  // the old entry and the NAK is logged.
+  task automatic test_log_pop_meet();
+    int offsets[$] = '{-6, -5, -4, -3, -2, -1, 0, 1, 2};
+    logic [31:0] value;
+    longint done;
+    seq_t seq;
+    foreach (offsets[i]) begin
+      place_stray_ack(cycle + 2, stray_seq(), 1'b1);
+      wait_cycles(MeetSettle);
+
+      done = cycle + MeetSettle;
+      seq = stray_seq();
+      place_stray_ack(done + longint'(offsets[i]), seq, 1'b0);
+      write_at(done, RegErrlogPop, $urandom);
+      wait_cycles(MeetSettle);
+      reg_read(RegStatus, value);
+      if (value[12:8] != 5'd1 || value[16])
+        tb_error($sformatf("STATUS %08h after a pop near a NAK, expected one entry", value));
+      reg_read(RegErrlogEntry, value);
+      if (err_type_e'(value[3:0]) != ERR_NAK || value[31:16] != 16'(seq))
+        tb_error($sformatf("error log entry %08h after a pop %0d cycles before a NAK of %0d", value,
+                           offsets[i], seq));
+      reg_write(RegErrlogPop, 0);
+      reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    end
+    check_counters();
+  endtask
+
+  // The credit word of an idle flow is damaged in the flow table. Its next activation is not
+  // fresh, so the word is used and the flow must get a fresh quantum (C = phi, EC = RC) even with
+  // the hold set. A first packet of quantum - 1 flits leaves EC = RC, one of a whole quantum
+  // leaves EC one round ahead, which the fresh quantum brings back to RC.
+  task automatic test_flowtab_parity(bit ahead);
+    int damaged_flows[2] = '{1, 0};
+    int other_flow = 2;
+    int blocker_flow = 3;
+    int quantum = ahead ? QUANTUM_MIN : QUANTUM_MIN + 3;
+    int length = ahead ? quantum : quantum - 1;
+    reg_write(RegCtrl, 1);
+    reg_write(RegIrqEnable, word(1 << IRQ_FLOWTAB));
+    set_quantum(other_flow, quantum);
+    foreach (damaged_flows[round]) begin
+      int flow = damaged_flows[round];
+      set_quantum(flow, quantum);
+      send(flow, length);
+      wait_crossbar_idle();
+      wait_drain();
+      model.note_credit_fault(flow);
+      dut.u_flowtab.u_credit_ram.flip_bit(flow, round);
+      expected_count[CntFlowtabParity]++;
+
+      // both flows backlogged behind a packet that holds the link, in 1-flit packets
+      freeze_link(blocker_flow);
+      for (int k = 0; k < quantum + 2; k++) begin
+        send(flow, 1);
+        send(other_flow, 1);
+      end
+      thaw_link();
+      wait_crossbar_idle();
+      wait_drain();
+      wait_link_settled();
+      find_log_entry(ERR_FLOWTAB_PARITY, flow);
+      reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+    end
+    reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+    check_irq_bit(IRQ_FLOWTAB, "FLOWTAB");
+    reg_write(RegCtrl, 0);
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4238,6 +4523,26 @@ module ro_tm_tb;
       "scrub_double": begin
         cycle_limit = 40_000;
         test_scrub_double();
+      end
+      "ack_timer": begin
+        cycle_limit = 40_000;
+        test_ack_timer();
+      end
+      "nak_next_replay": begin
+        cycle_limit = 40_000;
+        test_nak_next_replay();
+      end
+      "irq_clear_meet": begin
+        cycle_limit = 40_000;
+        test_irq_clear_meet();
+      end
+      "log_pop_meet": begin
+        cycle_limit = 40_000;
+        test_log_pop_meet();
+      end
+      "flowtab_parity", "flowtab_parity_ahead": begin
+        cycle_limit = 40_000;
+        test_flowtab_parity(test_name == "flowtab_parity_ahead");
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
