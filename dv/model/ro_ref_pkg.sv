@@ -800,8 +800,8 @@ package ro_ref_pkg;
         quantum_reg[f]   = QUANTUM_RESET;
         quantum_base[f]  = QUANTUM_RESET;
         quantum_writes[f].delete();
-        cap_reg[f] = FLOW_CAP_RESET;
-        cap_base[f] = FLOW_CAP_RESET;
+        cap_reg[f] = BUF_FLITS;
+        cap_base[f] = BUF_FLITS;
         cap_writes[f].delete();
       end
       cap_flows.delete();
