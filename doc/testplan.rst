@@ -504,6 +504,8 @@ Not covered
 -----------
 
 Flowtab parity errors and the quarantine they cause cannot be reached from the ports and are left
-to the unit testbenches. A copy with an uncorrectable error in the replay buffer (sent as a stomped
+to the unit testbenches. So are the two scrub cases of the specification that need an intake write
+of the scrubbed address in a given cycle (a check of that address, and a report of it waiting for
+the log), because the testbench cannot place a flit at a chosen address. A copy with an uncorrectable error in the replay buffer (sent as a stomped
 tail of zero data) is not tested at the top level, and the reference model does not accept such a
 copy yet.
