@@ -726,4 +726,7 @@ Not covered
 Flowtab parity errors in the EC and phi words and the aging sweep's reports are left to the
 scheduler unit testbench, and the top-level tests damage the credit word only. An uncorrectable
 error in the stored fields of a replay copy, which sends the stomped tail with ``flow`` and
-``head`` as read, is tested only in the egress unit test.
+``head`` as read, is tested only in the egress unit test. The two scrub cases of the specification
+that need an intake write of the scrubbed address in a given cycle (a check of that address, and a
+report of it waiting for the log) are left to the buffer unit testbench, because the top-level
+testbench cannot place a flit at a chosen address.
