@@ -527,8 +527,7 @@ cycle each flit is stored, so the register should be written while no packet is 
        until the address is written again; the packet ends when the flit is read
      - yes
    * - flowtab parity error
-     - the flow gets a fresh quantum (a damaged phi is rewritten from the configured quantum);
-       counted ``flowtab_parity``, logged
+     - the damaged value is replaced as described below; counted ``flowtab_parity``, logged
      - yes
    * - damaged acknowledge
      - dropped, counted ``ack_damaged``, logged
@@ -562,9 +561,14 @@ charged for the flits it sent, the ending flit included, except after a double-b
   charge stands, no fresh quantum is given and the flow is not held. This is the flow's quarantine: it takes the flow out of scheduling for the
   one packet only, and its arrivals are accepted throughout. With CTRL.QUARANTINE_HOLD set the flow
   instead stays out of scheduling until software writes its number to QUARANTINE_RELEASE.
-* A flowtab parity error on a value that is used gives the flow a fresh quantum in the same way and
-  loses no packet. The fresh quantum takes the flow's phi, or the configured quantum when phi
-  itself is damaged. CTRL.QUARANTINE_HOLD does not apply to it.
+* A flowtab parity error loses no packet and never holds the flow, so CTRL.QUARANTINE_HOLD does
+  not apply to it. Each value is checked where it is used: EC at the flow's activation and by the
+  aging sweep, C and phi when the flow is selected. A damaged EC at activation makes the
+  activation fresh (C = phi, EC = RC), and one found by the sweep makes the idle flow stale. A
+  damaged C at selection is replaced by phi, and the flow keeps its EC and its list, so a flow
+  whose EC lies ahead of RC is still served in that later round. A damaged phi at selection is
+  replaced by the configured quantum, and the packet ends in a fresh quantum from that value
+  (C = quantum, EC = RC) instead of its charge.
 * A held flow f keeps accepting arrivals up to its own cap CAP[f], which its count can pass by up
   to (``XOFF_LAG`` + 4) x ``MAX_PKT_LEN`` flits. Once it holds more than ``BUF_FLITS`` -
   ``MAX_PKT_LEN`` flits it stops the intake for every flow. With CTRL.QUARANTINE_HOLD set, the cap

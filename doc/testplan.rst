@@ -316,13 +316,12 @@ Tests
        fault hook, then that flow and another sending 1-flit packets behind a held link with
        CTRL.QUARANTINE_HOLD set, for two flows in turn: one ``flowtab_parity`` count, log type 8
        with the flow, FLOWTAB interrupt, nothing lost or held, the order checked by the model
-       with the fresh quantum
+       with C = phi at the selection
      - passes
    * - ``flowtab_parity_ahead``
-     - the same after a packet of a whole quantum, so that EC is one round ahead of RC when the
-       damaged word is read at the activation
-     - fails, a known issue: the flow stays in list EC mod q and gets the fresh quantum only when
-       it is selected, where the specification gives EC = RC at the activation
+     - the same after a packet of a whole quantum, so that EC is one round ahead of RC: the flow
+       keeps its EC and list and is served in that later round with C = phi
+     - passes
 
 Measured results
 ----------------

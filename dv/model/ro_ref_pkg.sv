@@ -2194,8 +2194,10 @@ package ro_ref_pkg;
       if (quantum_writes[flow][k].cycle <= cycle) other = quantum_writes[flow][k].value;
     endfunction
 
-    // A damaged credit word is rewritten by the next activation. When that activation is not
-    // fresh it reads the word, and the flow gets a fresh quantum as a stale flow does.
+    // A damaged credit word is found when the flow is next selected and replaced by phi, while EC
+    // and the list stay. The flow is idle when the word is damaged, so giving it a credit above any
+    // quantum at its activation has the same effect: a fresh activation overwrites it, and any
+    // other caps it at phi.
     function void note_credit_fault(int flow);
       credit_faults[flow] = 1;
     endfunction
@@ -2205,7 +2207,7 @@ package ro_ref_pkg;
       foreach (branches[b]) begin
         if (branches[b].state[flow] != FLOW_IDLE) continue;
         if (!branches[b].is_fresh(flow)) note(1, $sformatf("damaged credit of flow %0d read", flow));
-        branches[b].stale[flow] = 1;
+        branches[b].credit[flow] = int'(QUANTUM_MAX) + 1;
       end
     endfunction
 
