@@ -58,15 +58,18 @@ coverage:
 
 # proofs at the proof size; .ci/run calls make -j4 formal
 FORMAL_TASKS := credit lists accounting top replay replay_copy secded
+# the inductive accounting proof does not close yet, so it runs only on request
+FORMAL_EXTRA_TASKS := accounting_induction
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
+FORMAL_EXTRA_TARGETS := $(addprefix formal-,$(FORMAL_EXTRA_TASKS))
 
-.PHONY: formal $(FORMAL_TARGETS)
+.PHONY: formal $(FORMAL_TARGETS) $(FORMAL_EXTRA_TARGETS)
 
 # every task has its own time-out in dv/formal/ro_tm.sby; make -j4 formal runs them side by side
 formal: $(FORMAL_TARGETS)
 	@echo "formal: $(words $(FORMAL_TASKS)) passed, 0 failed"
 
-$(FORMAL_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_EXTRA_TARGETS): formal-%:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$* ro_tm.sby $* \
 	  >$(abspath $(BUILD))/formal/$*.log 2>&1 || { tail -20 $(BUILD)/formal/$*.log; exit 1; }

@@ -7,3 +7,4 @@ dv/checkers/ro_flowtab_checker.sv
 dv/checkers/ro_alist_checker.sv
 dv/checkers/ro_ebrr_checker.sv
 dv/checkers/ro_tm_checker.sv
+dv/checkers/ro_accounting_checker.sv

@@ -25,8 +25,18 @@ module ro_formal_env
   /* verilator lint_off PROCASSINIT */
   logic init_q = 1'b1;
   /* verilator lint_on PROCASSINIT */
+
+  // the harness ties the payload to zero, so only these fields can change
+  typedef struct packed {
+    logic [NUM_WORDS-1:0] parity;
+    logic head;
+    logic tail;
+    flow_t flow;
+  } xbar_control_t;
+
   logic held_q;
-  xbar_flit_t held_flit_q;
+  xbar_control_t held_control;
+  xbar_control_t held_control_q;
   logic [InFlightW-1:0] in_flight_q;
 
   typedef struct packed {
@@ -64,14 +74,21 @@ module ro_formal_env
     end
   end
 
+  assign held_control = '{
+          parity: xbar_flit.parity,
+          head: xbar_flit.head,
+          tail: xbar_flit.tail,
+          flow : xbar_flit.flow
+      };
+
   always_ff @(posedge clk) begin
-    held_flit_q <= xbar_flit;
+    held_control_q <= held_control;
   end
 
   always_comb begin
     if (held_q) begin
       assume (xbar_valid);
-      assume (xbar_flit == held_flit_q);
+      assume (held_control == held_control_q);
     end
   end
 

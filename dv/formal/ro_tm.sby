@@ -2,6 +2,7 @@
 credit
 lists
 accounting
+accounting_induction
 top
 replay
 replay_copy
@@ -13,6 +14,8 @@ lists: mode prove
 lists: depth 3
 accounting: mode bmc
 accounting: depth 18
+accounting_induction: mode prove
+accounting_induction: depth 1
 top: mode bmc
 top: depth 16
 replay: mode prove
@@ -25,6 +28,7 @@ timeout 600
 credit: abc pdr
 lists: smtbmc yices
 accounting: smtbmc bitwuzla
+accounting_induction: smtbmc bitwuzla
 top: smtbmc bitwuzla
 replay: abc pdr
 replay_copy: abc bmc3
@@ -34,6 +38,7 @@ secded: abc pdr
 credit: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_LISTS --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_credit.sv ro_formal_faults.sv
 lists: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_TABLES --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_lists.sv
 accounting: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_accounting.sv
+accounting_induction: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_lists.sv ro_formal_accounting.sv ro_formal_buffer.sv
 top: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_credit.sv ro_formal_lists.sv
 replay: read_slang -DRO_PROOF_SIZE --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
 replay_copy: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_REPLAY_COPY --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
@@ -42,6 +47,10 @@ credit: prep -flatten -top ro_formal_scheduler
 credit: cutpoint w:u_flowtab.u_credit_ram.store_rdata w:u_flowtab.u_phi_ram.store_rdata
 lists: prep -top ro_formal_scheduler
 accounting: prep -top ro_formal_top
+accounting_induction: prep -flatten -top ro_formal_top
+accounting_induction: cutpoint w:u_tm.u_fbuf.g_bank*.u_ram.store_rdata w:u_tm.u_ingress.parity_bad_s1
+accounting_induction: cutpoint w:u_tm.egr_fbuf_read_ok w:u_tm.guard_fbuf_stall_stomp w:u_tm.csr_cfg
+accounting_induction: cutpoint w:u_tm.flowtab_ebrr_* w:u_tm.sched_csr_quantum_read_value
 top: prep -top ro_formal_top
 replay: prep -top ro_formal_egress
 replay_copy: prep -top ro_formal_egress
@@ -57,6 +66,12 @@ lists: ro_formal_lists.sv
 accounting: ro_formal_top.sv
 accounting: ro_formal_env.sv
 accounting: ro_formal_accounting.sv
+accounting_induction: ro_formal_top.sv
+accounting_induction: ro_formal_env.sv
+accounting_induction: ro_formal_contract.sv
+accounting_induction: ro_formal_lists.sv
+accounting_induction: ro_formal_accounting.sv
+accounting_induction: ro_formal_buffer.sv
 top: ro_formal_top.sv
 top: ro_formal_env.sv
 top: ro_formal_contract.sv
