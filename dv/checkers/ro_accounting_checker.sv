@@ -239,7 +239,10 @@ module ro_accounting_checker
 
   always_ff @(posedge clk) begin
     if (link_write) begin
-      link_copy_q[link_open_last_q] <= '{addr: write_addr_s1, last: write_tail_s1 || write_poison_s1};
+      link_copy_q[link_open_last_q] <= '{
+          addr: write_addr_s1,
+          last: write_tail_s1 || write_poison_s1
+      };
     end
     for (int port = 0; port < 2; port++) begin
       if (pq_head_write_en[port]) begin
@@ -431,7 +434,8 @@ module ro_accounting_checker
             !pq_tail_written_q[flow] ||
             !queued_q[head_addr] || queue_flow_q[head_addr] != flow_t'(flow) ||
             queue_index_q[head_addr] != '0 || head[0] != last_q[head_addr] ||
-            !queued_q[pq_tail_copy_q[flow]] || queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
+            !queued_q[pq_tail_copy_q[flow]] ||
+            queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
             count_t'(queue_index_q[pq_tail_copy_q[flow]]) != packets_q[flow] - 1'b1;
       end
     end

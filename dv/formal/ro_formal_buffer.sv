@@ -383,7 +383,8 @@ module ro_formal_buffer
             !pq_tail_written_q[flow] ||
             !queued_q[head_addr] || queue_flow_q[head_addr] != flow_t'(flow) ||
             queue_index_q[head_addr] != '0 || head[0] != last_q[head_addr] ||
-            !queued_q[pq_tail_copy_q[flow]] || queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
+            !queued_q[pq_tail_copy_q[flow]] ||
+            queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
             count_t'(queue_index_q[pq_tail_copy_q[flow]]) != packets_q[flow] - 1'b1;
       end
     end
@@ -400,70 +401,87 @@ module ro_formal_buffer
   // guard totals against the stored flits
   always_comb begin
     if (rst_n) begin
-      a_acct_free_total : assert (sum_t'(free_count) + stored_total == sum_t'(BUF_FLITS));
+      a_acct_free_total :
+      assert (sum_t'(free_count) + stored_total == sum_t'(BUF_FLITS));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_open_total : assert (sum_t'(open_count) == uncounted_total + (service_open_q ? sum_t'(engine_count_q) : '0));
+      a_acct_open_total :
+      assert (sum_t'(open_count) ==
+              uncounted_total + (service_open_q ? sum_t'(engine_count_q) : '0));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_queued_total : assert (sum_t'(queued_count) == counted_total + sum_t'(drain_unreported_q) + (service_open_q ? '0 : sum_t'(engine_count_q)));
+      a_acct_queued_total :
+      assert (sum_t'(queued_count) == counted_total + sum_t'(drain_unreported_q) +
+              (service_open_q ? '0 : sum_t'(engine_count_q)));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_read_total : assert (sum_t'(read_count) == sum_t'(engine_count_q) + sum_t'(drain_unreported_q));
+      a_acct_read_total :
+      assert (sum_t'(read_count) == sum_t'(engine_count_q) + sum_t'(drain_unreported_q));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_bitmap : assert (bitmap_error == '0);
+      a_acct_bitmap :
+      assert (bitmap_error == '0);
     end
   end
 
   // stored flits, links and queued packets
   always_comb begin
     if (rst_n) begin
-      a_acct_flit : assert (flit_error == '0);
+      a_acct_flit :
+      assert (flit_error == '0)
+              else $error("stored flit state wrong at addresses %h", flit_error);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_open_flit : assert (open_flit_error == '0);
+      a_acct_open_flit :
+      assert (open_flit_error == '0)
+              else $error("open packet flit wrong at addresses %h", open_flit_error);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_link : assert (link_error == '0);
+      a_acct_link :
+      assert (link_error == '0)
+              else $error("flit link wrong at addresses %h", link_error);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_queued : assert (queued_error == '0);
+      a_acct_queued :
+      assert (queued_error == '0)
+              else $error("queued packet wrong at head addresses %h", queued_error);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_queue : assert (queue_error == '0);
+      a_acct_queue :
+      assert (queue_error == '0)
+              else $error("packet queue state wrong for flows %h", queue_error);
     end
   end
 
-  // the contract counts the same packets
+  // the other harnesses count the same packets
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       if (rst_n) begin
-        a_acct_contract_count : assert (contract_packets_q[flow] == packets_q[flow]);
+        assert (contract_packets_q[flow] == packets_q[flow]);
       end
     end
   end
@@ -471,185 +489,252 @@ module ro_formal_buffer
   // open packet at the buffer
   always_comb begin
     if (rst_n) begin
-      a_acct_buffer_open : assert (buffer_open_q == (open_count != '0));
+      a_acct_buffer_open :
+      assert (buffer_open_q == (open_count != '0));
     end
   end
 
   always_comb begin
-    if (rst_n && (service_open_q)) begin
-      a_acct_service_open : assert (buffer_open_q && engine_active_q);
+    if (rst_n && service_open_q) begin
+      a_acct_service_open :
+      assert (buffer_open_q && engine_active_q);
     end
   end
 
   always_comb begin
     if (rst_n && (buffer_open_q && !service_open_q)) begin
-      a_acct_open_head : assert (stored[open_head_q] && uncounted_q[open_head_q] && position_q[open_head_q] == '0);
+      a_acct_open_head :
+      assert (stored[open_head_q] && uncounted_q[open_head_q] &&
+              position_q[open_head_q] == '0);
     end
   end
 
   always_comb begin
-    if (rst_n && (buffer_open_q)) begin
-      a_acct_open_last : assert (link_open_q && uncounted_q[link_open_last_q] && !tail_q[link_open_last_q] && position_q[link_open_last_q] < LastPos && sum_t'(open_count) == sum_t'(position_q[link_open_last_q]) + 1'b1);
+    if (rst_n && buffer_open_q) begin
+      a_acct_open_last :
+      assert (link_open_q && uncounted_q[link_open_last_q] && !tail_q[link_open_last_q] &&
+              position_q[link_open_last_q] < LastPos &&
+              sum_t'(open_count) == sum_t'(position_q[link_open_last_q]) + 1'b1);
     end
   end
 
   always_comb begin
     if (rst_n && (link_open_q && uncounted_q[link_open_last_q])) begin
-      a_acct_open_end : assert (buffer_open_q && !(stored[link_open_last_q] && next_valid_q[link_open_last_q]));
+      a_acct_open_end :
+      assert (buffer_open_q &&
+              !(stored[link_open_last_q] && next_valid_q[link_open_last_q]));
     end
   end
 
   // ingress stage 1 against the open packet
   always_comb begin
     if (rst_n) begin
-      a_acct_intake_state : assert (intake_state_q != IntakeUnused);
+      a_acct_intake_state :
+      assert (intake_state_q != IntakeUnused);
     end
   end
 
   always_comb begin
-    if (rst_n && (xbar_ready)) begin
-      a_acct_ready_room : assert (2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) + 2'(skid_stomp_s1) <= 2'd1);
+    if (rst_n && xbar_ready) begin
+      a_acct_ready_room :
+      assert (2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) +
+              2'(skid_stomp_s1) <= 2'd1);
     end
   end
 
   always_comb begin
-    if (rst_n && (flit_valid_s1)) begin
-      a_acct_slot : assert (flit_head_s1 == (slot_position_q == '0) && slot_position_q <= LastPos && (flit_tail_s1 || slot_position_q < LastPos));
+    if (rst_n && flit_valid_s1) begin
+      a_acct_slot :
+      assert (flit_head_s1 == (slot_position_q == '0) && slot_position_q <= LastPos &&
+              (flit_tail_s1 || slot_position_q < LastPos));
     end
   end
 
   always_comb begin
     if (rst_n && (flit_valid_s1 && !flit_head_s1)) begin
-      a_acct_slot_body : assert (!flit_stomp_s1 && buffer_open_q && position_q[link_open_last_q] < slot_position_q);
+      a_acct_slot_body :
+      assert (!flit_stomp_s1 && buffer_open_q &&
+              position_q[link_open_last_q] < slot_position_q);
     end
   end
 
   always_comb begin
-    if (rst_n && (flit_stomp_s1)) begin
-      a_acct_slot_stomp : assert (buffer_open_q && (!flit_valid_s1 || flit_head_s1) && (!flit_valid_s1 || (!skid_valid_s1 && !skid_stomp_s1)));
+    if (rst_n && flit_stomp_s1) begin
+      a_acct_slot_stomp :
+      assert (buffer_open_q && (!flit_valid_s1 || flit_head_s1) &&
+              (!flit_valid_s1 || (!skid_valid_s1 && !skid_stomp_s1)));
     end
   end
 
   always_comb begin
     if (rst_n && (flit_valid_s1 && flit_head_s1 && !flit_stomp_s1)) begin
-      a_acct_slot_head : assert (!buffer_open_q);
+      a_acct_slot_head :
+      assert (!buffer_open_q);
     end
   end
 
   always_comb begin
-    if (rst_n && (skid_valid_s1)) begin
-      a_acct_skid : assert (skid_head_s1 == (skid_position_q == '0) && skid_position_q <= LastPos && (skid_tail_s1 || skid_position_q < LastPos));
+    if (rst_n && skid_valid_s1) begin
+      a_acct_skid :
+      assert (skid_head_s1 == (skid_position_q == '0) && skid_position_q <= LastPos &&
+              (skid_tail_s1 || skid_position_q < LastPos));
     end
   end
 
   always_comb begin
     if (rst_n && (skid_valid_s1 && !skid_head_s1)) begin
-      a_acct_skid_body : assert (!skid_stomp_s1 && flit_valid_s1 && !flit_tail_s1 && slot_position_q < skid_position_q);
+      a_acct_skid_body :
+      assert (!skid_stomp_s1 && flit_valid_s1 && !flit_tail_s1 &&
+              slot_position_q < skid_position_q);
     end
   end
 
   always_comb begin
     if (rst_n && (skid_valid_s1 && skid_head_s1 && !skid_stomp_s1 && flit_valid_s1)) begin
-      a_acct_skid_head : assert (flit_tail_s1);
+      a_acct_skid_head :
+      assert (flit_tail_s1);
     end
   end
 
   always_comb begin
-    if (rst_n && (skid_stomp_s1)) begin
-      a_acct_skid_stomp : assert (flit_valid_s1 && !flit_tail_s1 && !flit_stomp_s1);
+    if (rst_n && skid_stomp_s1) begin
+      a_acct_skid_stomp :
+      assert (flit_valid_s1 && !flit_tail_s1 && !flit_stomp_s1);
     end
   end
 
   always_comb begin
     if (rst_n && (skid_valid_s1 || skid_stomp_s1)) begin
-      a_acct_skid_order : assert (flit_valid_s1 || flit_stomp_s1);
+      a_acct_skid_order :
+      assert (flit_valid_s1 || flit_stomp_s1);
     end
   end
 
   always_comb begin
     if (rst_n && (intake_state_q == IntakeOpen)) begin
-      a_acct_intake_open : assert (intake_len_q <= LastPos && intake_len_q != '0 && (skid_valid_s1 ? !skid_tail_s1 && skid_position_q < intake_len_q : flit_valid_s1 ? !flit_tail_s1 && slot_position_q < intake_len_q && !skid_stomp_s1 : !flit_stomp_s1 && !skid_stomp_s1 && buffer_open_q && position_q[link_open_last_q] < intake_len_q));
+      a_acct_intake_open :
+      assert (intake_len_q <= LastPos && intake_len_q != '0 &&
+              (skid_valid_s1 ? !skid_tail_s1 && skid_position_q < intake_len_q :
+              flit_valid_s1 ? !flit_tail_s1 && slot_position_q < intake_len_q &&
+              !skid_stomp_s1 :
+              !flit_stomp_s1 && !skid_stomp_s1 && buffer_open_q &&
+              position_q[link_open_last_q] < intake_len_q));
     end
   end
 
   always_comb begin
     if (rst_n && (intake_state_q != IntakeOpen)) begin
-      a_acct_intake_closed : assert ((skid_valid_s1 ? skid_tail_s1 : flit_valid_s1 && !skid_stomp_s1 ? flit_tail_s1 : flit_stomp_s1 || skid_stomp_s1 || !buffer_open_q));
+      a_acct_intake_closed :
+      assert ((skid_valid_s1 ? skid_tail_s1 :
+              flit_valid_s1 && !skid_stomp_s1 ? flit_tail_s1 :
+              flit_stomp_s1 || skid_stomp_s1 || !buffer_open_q));
     end
   end
 
   // arrival register
   always_comb begin
-    if (rst_n && (arrival_valid_s2)) begin
-      a_acct_arrival : assert (stored[arrival_s2.head_addr] && position_q[arrival_s2.head_addr] == '0 && arrival_s2.single == last_q[arrival_s2.head_addr] && !aborted_q[arrival_s2.head_addr] && !queued_q[arrival_s2.head_addr] && !(engine_active_q && engine_ready_q && engine_addr_q == arrival_s2.head_addr) && !(drain_active_q && drain_addr_q == arrival_s2.head_addr) && !(drain_pending_q && drain_pending_addr_q == arrival_s2.head_addr));
+    if (rst_n && arrival_valid_s2) begin
+      a_acct_arrival :
+      assert (stored[arrival_s2.head_addr] && position_q[arrival_s2.head_addr] == '0 &&
+              arrival_s2.single == last_q[arrival_s2.head_addr] &&
+              !aborted_q[arrival_s2.head_addr] && !queued_q[arrival_s2.head_addr] &&
+              !(engine_active_q && engine_ready_q && engine_addr_q == arrival_s2.head_addr) &&
+              !(drain_active_q && drain_addr_q == arrival_s2.head_addr) &&
+              !(drain_pending_q && drain_pending_addr_q == arrival_s2.head_addr));
     end
   end
 
   always_comb begin
-    if (rst_n && (pq_pending_valid_q)) begin
-      a_acct_pq_pending : assert (!queued_q[pq_pending_addr_q] && !(pq_clear_valid_q && pq_clear_flow_q == pq_pending_flow_q));
+    if (rst_n && pq_pending_valid_q) begin
+      a_acct_pq_pending :
+      assert (!queued_q[pq_pending_addr_q] &&
+              !(pq_clear_valid_q && pq_clear_flow_q == pq_pending_flow_q));
     end
   end
 
   // read engine
   always_comb begin
-    if (rst_n && (!engine_active_q)) begin
-      a_acct_engine_idle : assert (engine_count_q == '0 && !engine_ready_q && !engine_ecc_stop_q);
+    if (rst_n && !engine_active_q) begin
+      a_acct_engine_idle :
+      assert (engine_count_q == '0 && !engine_ready_q &&
+              !engine_ecc_stop_q);
     end
   end
 
   always_comb begin
     if (rst_n && (engine_active_q && engine_ready_q)) begin
-      a_acct_engine_ready : assert (stored[engine_addr_q] && position_q[engine_addr_q] == engine_count_q && engine_last_q == last_q[engine_addr_q] && uncounted_q[engine_addr_q] == service_open_q && !aborted_q[engine_addr_q] && !(drain_active_q && drain_addr_q == engine_addr_q) && !(drain_pending_q && drain_pending_addr_q == engine_addr_q));
+      a_acct_engine_ready :
+      assert (stored[engine_addr_q] && position_q[engine_addr_q] == engine_count_q &&
+              engine_last_q == last_q[engine_addr_q] &&
+              uncounted_q[engine_addr_q] == service_open_q && !aborted_q[engine_addr_q] &&
+              !(drain_active_q && drain_addr_q == engine_addr_q) &&
+              !(drain_pending_q && drain_pending_addr_q == engine_addr_q));
     end
   end
 
   always_comb begin
     if (rst_n && (engine_active_q && !engine_ready_q)) begin
-      a_acct_engine_wait : assert (!stored[engine_addr_q] && !next_valid_q[engine_addr_q] && service_open_q && link_open_q && link_open_last_q == engine_addr_q && position_q[engine_addr_q] + 1'b1 == engine_count_q && !last_q[engine_addr_q]);
+      a_acct_engine_wait :
+      assert (!stored[engine_addr_q] && !next_valid_q[engine_addr_q] && service_open_q &&
+              link_open_q && link_open_last_q == engine_addr_q &&
+              position_q[engine_addr_q] + 1'b1 == engine_count_q &&
+              !last_q[engine_addr_q]);
     end
   end
 
   always_comb begin
     if (rst_n && (read_valid_s4 && !read_last_s4 && !read_added_s4)) begin
-      a_acct_engine_s4 : assert (engine_active_q && !drain_pending_q && engine_count_q != '0);
+      a_acct_engine_s4 :
+      assert (engine_active_q && !drain_pending_q && engine_count_q != '0);
     end
   end
 
   always_comb begin
-    if (rst_n && (ram_read_s3)) begin
-      a_acct_engine_read : assert (engine_active_q && engine_ready_q && read_addr_s3 == engine_addr_q);
+    if (rst_n && ram_read_s3) begin
+      a_acct_engine_read :
+      assert (engine_active_q && engine_ready_q && read_addr_s3 == engine_addr_q);
     end
   end
 
   // drain engine
   always_comb begin
-    if (rst_n && (!drain_active_q)) begin
-      a_acct_drain_idle : assert (drain_count_q == '0 && !drain_pending_q);
+    if (rst_n && !drain_active_q) begin
+      a_acct_drain_idle :
+      assert (drain_count_q == '0 && !drain_pending_q);
     end
   end
 
   always_comb begin
-    if (rst_n && (drain_active_q)) begin
-      a_acct_drain_active : assert (stored[drain_addr_q] && !uncounted_q[drain_addr_q] && drain_count_q <= position_q[drain_addr_q]);
+    if (rst_n && drain_active_q) begin
+      a_acct_drain_active :
+      assert (stored[drain_addr_q] && !uncounted_q[drain_addr_q] &&
+              drain_count_q <= position_q[drain_addr_q]);
     end
   end
 
   always_comb begin
-    if (rst_n && (drain_pending_q)) begin
-      a_acct_drain_pending : assert (stored[drain_pending_addr_q] && !uncounted_q[drain_pending_addr_q] && drain_pending_addr_q != drain_addr_q && !engine_ecc_stop_q);
+    if (rst_n && drain_pending_q) begin
+      a_acct_drain_pending :
+      assert (stored[drain_pending_addr_q] && !uncounted_q[drain_pending_addr_q] &&
+              drain_pending_addr_q != drain_addr_q && !engine_ecc_stop_q);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_acct_drain_report : assert (sum_t'(drain_unreported_q) == (drain_active_q ? sum_t'(drain_count_q) : '0) + (drain_end_valid_q ? sum_t'(drain_end_len_q) : '0) && (!drain_end_valid_q || (drain_end_len_q != '0 && drain_end_len_q <= len_t'(MAX_PKT_LEN))));
+      a_acct_drain_report :
+      assert (sum_t'(drain_unreported_q) ==
+              (drain_active_q ? sum_t'(drain_count_q) : '0) +
+              (drain_end_valid_q ? sum_t'(drain_end_len_q) : '0) &&
+              (!drain_end_valid_q ||
+              (drain_end_len_q != '0 && drain_end_len_q <= len_t'(MAX_PKT_LEN))));
     end
   end
 
   always_comb begin
-    if (rst_n && (drain_free_valid)) begin
-      a_acct_drain_free : assert (drain_active_q && drain_free_addr == drain_addr_q);
+    if (rst_n && drain_free_valid) begin
+      a_acct_drain_free :
+      assert (drain_active_q && drain_free_addr == drain_addr_q);
     end
   end
 
