@@ -198,6 +198,25 @@ the link. For each pair the model keeps the running minimum of W_i/phi_i - W_j/p
 start of the current backlogged period of j, so the bound is found in one pass. Pairs can be
 restricted to a list of flows to keep long runs cheap.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proof-size design (4 flows, q = 4, L = 4, a 16-flit
+buffer). The credit bound, list membership with service within q rounds, the replay order and
+SECDED decoding are complete proofs. The buffer accounting (depth 18), the whole design's
+assertions (depth 16) and the identity of replayed copies (depth 14) are bounded. A task that
+fails, times out or ends undecided makes the target fail. ``dv/formal/README.rst`` lists every
+property with its engine, result, depth and run time.
+
+The accounting balance rests on invariants over the free bitmap and free count, the flit link
+array, the packet queues, the guard's totals, the ingress stage 1, the read engine and the drain
+engine, together with a few bits per buffer entry that the checkers keep beside the design (the
+flit's position in its packet, its end marks, whether the guard has counted it and whether its
+packet was aborted). ``ro_accounting_checker`` runs them as concurrent assertions in every
+simulation at both sizes, and they pass a bounded proof of 12 cycles at the proof size. Their
+induction (``make formal-accounting_induction``) passes the base case but does not decide the
+induction step within its time-out, so the accounting proof in ``make formal`` stays bounded.
+
 Protocol models
 ---------------
 
