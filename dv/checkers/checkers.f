@@ -8,3 +8,4 @@ dv/checkers/ro_alist_checker.sv
 dv/checkers/ro_ebrr_checker.sv
 dv/checkers/ro_tm_checker.sv
 dv/checkers/ro_cover.sv
+dv/checkers/ro_accounting_checker.sv
