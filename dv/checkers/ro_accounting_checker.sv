@@ -70,7 +70,8 @@ module ro_accounting_checker
     input logic                                   pq_tail_write_en,
     input logic                                   pq_link_write_en,
     input addr_t                                  pq_link_write_addr,
-    input logic   [REF_W-1:0]                     pq_stored_head,
+    input flow_t  [PQ_LOOKUPS-1:0]                pq_lookup_flow,
+    input logic   [PQ_LOOKUPS-1:0][REF_W-1:0]     pq_stored_head,
     input logic   [REF_W-1:0]                     pq_pending_next,
     input addr_t                                  pq_pending_tail,
     // read engine
@@ -513,10 +514,12 @@ module ro_accounting_checker
                    drain_active_q && next_valid_q[drain_link_addr] |->
                    drain_link_next == link_copy_q[drain_link_addr].addr);
 
-  a_acct_head_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pop_valid_s2 && pq_head_written_q[pop_flow_s2] |->
-                   pq_stored_head == pq_head_copy_q[pop_flow_s2]);
+  for (genvar port = 0; port < PQ_LOOKUPS; port++) begin : g_head_read
+    a_acct_head_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pq_head_written_q[pq_lookup_flow[port]] |->
+                     pq_stored_head[port] == pq_head_copy_q[pq_lookup_flow[port]]);
+  end
 
   a_acct_pending_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -768,6 +771,7 @@ bind ro_tm ro_accounting_checker u_accounting_checker (
     .pq_tail_write_en    (u_fbuf.u_pq.tail_write_en),
     .pq_link_write_en    (u_fbuf.u_pq.link_write_en),
     .pq_link_write_addr  (u_fbuf.u_pq.append_tail),
+    .pq_lookup_flow      (u_fbuf.u_pq.lookup_flow),
     .pq_stored_head      (u_fbuf.u_pq.stored_head),
     .pq_pending_next     (u_fbuf.u_pq.pending_next),
     .pq_pending_tail     (u_fbuf.u_pq.pending_tail),
