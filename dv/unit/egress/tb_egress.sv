@@ -1564,6 +1564,19 @@ module tb_egress;
       errors++;
     end
   endtask
+  // cycle watchdog: a hung link, for example one declared broken, fails the test instead of
+  // running into the wall-clock limit
+  localparam int WatchdogCycles = 100_000;
+  int total_cycles;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (total_cycles == WatchdogCycles) begin
+      $error("cycle watchdog: no end after %0d cycles", WatchdogCycles);
+      $finish;
+    end
+  end
+
   initial begin
     string test_name;
     seq_t  oldest;
@@ -1738,6 +1751,7 @@ module tb_egress;
     $display("flits %0d, copies %0d, packets %0d, stomps %0d, damaged acks %0d, replays %0d",
              received_count, copy_count, pkt_sent_count, stomp_sent_count, damaged_count,
              replay_count);
+    $display("cycles %0d", total_cycles);
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
     end else begin
