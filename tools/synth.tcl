@@ -55,7 +55,12 @@ set_design_rules -same_polarity
 read_sdc syn/ro_tm.sdc
 
 set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 4}]
-synthesize -effort medium
+# inner stages guide the equivalence check of the layout's netlist
+set stage_args {}
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  lappend stage_args -stages $env(SYNTH_STAGES)
+}
+synthesize -effort medium {*}$stage_args
 
 write_netlist $out_dir/ro_tm.v
 report_results > $out_dir/results.txt
