@@ -1,6 +1,7 @@
 # Runoff-TM build and test targets. Tool commands come from tools/tools.mk.
 
 include tools/tools.mk
+include tools/signoff.mk
 include dv/murphi/model.mk
 
 BUILD ?= build
@@ -91,3 +92,50 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# layout at the slow and fast corners (outside CI), in $(BUILD)/pnr
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/ro_tm/base
+PNR_NETLIST = $(PNR_DIR)/synth/ro_tm.v
+
+.PHONY: pnr pnr-synth pnr-flow
+
+pnr: pnr-synth pnr-flow
+	python3 syn/check_layout.py $(PNR_DIR)
+
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
+	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	$(call PNR_SYNTH_RUN,$(PNR_DIR)/synth/stages) $(PNR_DIR)/synth >$(PNR_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@cat $(PNR_DIR)/synth/results.txt
+
+# the netlist and SDC stand in for the flow's own synthesis, which -o keeps from running
+pnr-flow:
+	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/ro_tm.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+
+# the routed netlist against the RTL
+.PHONY: eqcheck gatesim
+
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, make pnr comes first"; exit 1; }
+	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/eqcheck
+
+# the latency test on the synthesized netlist, started from unknown values
+GATE_DIR = $(abspath $(BUILD))/gatesim
+
+gatesim:
+	@test -f $(PNR_NETLIST) || { echo "gatesim: no netlist, make pnr-synth comes first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module ro_tm(/module ro_tm_netlist(/' $(PNR_NETLIST) >$(GATE_DIR)/ro_tm_netlist.v
+	$(call GATE_SIM_RUN,$(GATE_DIR)/ro_tm_netlist.v) >$(GATE_DIR)/latency.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/latency.log; exit 1; }
+	@grep -E '^(MEASURE|TEST|gate:)' $(GATE_DIR)/latency.log
+	@grep -q '^TEST latency PASSED' $(GATE_DIR)/latency.log
+	@grep -qE '^gate: control outputs known in [1-9]' $(GATE_DIR)/latency.log

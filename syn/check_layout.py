@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+"""Sign-off check of one layout: reads the flow's reports and logs, prints the figures and
+exits with 1 on a missing report or section, a line it cannot read, or a violation."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CLOCK_PERIOD_PS = 2500.0
+CORNERS = ("WC", "BC")
+
+SLACK_LINE = re.compile(
+    r"slack (\w+) (setup|hold) worst (\S+) total (-?[\d.]+) failing (\d+)$")
+PORTS_LINE = re.compile(r"ports without delay (\d+)$")
+NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
+CELLS_LINE = re.compile(
+    r"cells (\d+) area ([\d.]+) macros (\d+) macro_area ([\d.]+) die ([\d.]+) ([\d.]+)$")
+
+DRC_LINES = (
+    re.compile(r"violation type: (.+)$"),
+    re.compile(r"\s*srcs:.*$"),
+    re.compile(r"\s*congestion information:.*$"),
+    re.compile(r"\s*bbox = .*$"),
+)
+
+LOG_TIME = re.compile(
+    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: user [\d.]+ sys [\d.]+ "
+    r"\(\d+%\)\. Peak memory: (\d+)KB\.")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise CheckError(f"missing report {path}")
+    slacks = {}
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if match := SLACK_LINE.match(line):
+            corner, check, worst, total, failing = match.groups()
+            if worst == "none":
+                raise CheckError(f"{path.name}:{number}: no timed path at {corner} for {check}")
+            slacks[(corner, check)] = (float(worst), float(total), int(failing))
+        elif match := PORTS_LINE.match(line):
+            figures["ports_without_delay"] = int(match.group(1))
+        elif match := NETS_LINE.match(line):
+            figures["signal_nets"] = int(match.group(1))
+            figures["unrouted_nets"] = int(match.group(2))
+        elif match := CELLS_LINE.match(line):
+            figures["cells"] = int(match.group(1))
+            figures["cell_area"] = float(match.group(2))
+            figures["macros"] = int(match.group(3))
+            figures["macro_area"] = float(match.group(4))
+            figures["die"] = (float(match.group(5)), float(match.group(6)))
+        else:
+            raise CheckError(f"{path.name}:{number}: unparsed line: {line!r}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise CheckError(f"{path.name}: no {check} line for corner {corner}")
+    for key in ("ports_without_delay", "signal_nets", "cells"):
+        if key not in figures:
+            raise CheckError(f"{path.name}: section {key} missing")
+    return slacks, figures
+
+
+def read_drc(path):
+    if not path.is_file():
+        raise CheckError(f"missing report {path}")
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        if DRC_LINES[0].match(line):
+            count += 1
+        elif not any(pattern.match(line) for pattern in DRC_LINES[1:]):
+            raise CheckError(f"{path.name}:{number}: unparsed line: {line!r}")
+    return count
+
+
+def read_logs(log_dir, steps):
+    seconds = 0.0
+    peak_kb = 0
+    for step in steps:
+        path = log_dir / f"{step}.log"
+        if not path.is_file():
+            raise CheckError(f"missing log {path}")
+        times = LOG_TIME.findall(path.read_text(errors="replace"))
+        if not times:
+            raise CheckError(f"{path.name}: no time line")
+        hours, minutes, secs, memory = times[-1]
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="the flow's work folder")
+    parser.add_argument("--variant", default="asap7/ro_tm/base")
+    args = parser.parse_args()
+
+    reports = args.work / "reports" / args.variant
+    logs = args.work / "logs" / args.variant
+    steps = ("2_1_floorplan", "2_2_floorplan_macro", "3_3_place_gp", "3_4_place_resized",
+             "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
+    failures = []
+    try:
+        slacks, figures = read_signoff(reports / "6_signoff.rpt")
+        drc = read_drc(reports / "5_route_drc.rpt")
+        seconds, peak_kb = read_logs(logs, steps)
+    except CheckError as error:
+        print(f"layout check: FAILED: {error}")
+        return 1
+
+    width, height = figures["die"]
+    print(f"cells {figures['cells']}, area {figures['cell_area']:.0f} um2 "
+          f"and {figures['macros']} macros of {figures['macro_area']:.0f} um2, "
+          f"die {width:.1f} x {height:.1f} um")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            worst, total, failing = slacks[(corner, check)]
+            print(f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps, "
+                  f"{failing} failing endpoints")
+            if worst < 0:
+                failures.append(f"negative {check} slack at {corner}")
+    print(f"router DRC violations {drc}")
+    print(f"signal nets {figures['signal_nets']}, unrouted {figures['unrouted_nets']}")
+    print(f"ports without a minimum or maximum delay {figures['ports_without_delay']}")
+    print(f"layout run time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.1f} GiB")
+    print(f"clock period {CLOCK_PERIOD_PS:.0f} ps")
+
+    if drc:
+        failures.append("router DRC violations")
+    if figures["unrouted_nets"]:
+        failures.append("unrouted nets")
+    if figures["ports_without_delay"]:
+        failures.append("ports without delay")
+    if failures:
+        print("layout check: FAILED: " + ", ".join(failures))
+        return 1
+    print("layout check: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

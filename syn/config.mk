@@ -1,0 +1,30 @@
+export DESIGN_NAME = ro_tm
+export PLATFORM = asap7
+
+# the netlist of synthesis is given on the command line
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+  $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+endif
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ro_tm.sdc
+
+# macros are taken from the netlist, so the list follows the RAM wrappers
+MACRO_NAMES := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(SYNTH_NETLIST_FILES)))
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
