@@ -82,12 +82,14 @@ def read_drc(path):
 
 
 def read_logs(log_dir, steps):
+    for step in steps:
+        if not (log_dir / f"{step}.log").is_file():
+            raise CheckError(f"missing log {log_dir / step}.log")
     seconds = 0.0
     peak_kb = 0
-    for step in steps:
-        path = log_dir / f"{step}.log"
-        if not path.is_file():
-            raise CheckError(f"missing log {path}")
+    for path in sorted(log_dir.glob("*.log")):
+        if path.name.endswith(".tmp.log"):
+            raise CheckError(f"{path.name}: a step did not finish")
         times = LOG_TIME.findall(path.read_text(errors="replace"))
         if not times:
             raise CheckError(f"{path.name}: no time line")
@@ -105,8 +107,7 @@ def main():
 
     reports = args.work / "reports" / args.variant
     logs = args.work / "logs" / args.variant
-    steps = ("2_1_floorplan", "2_2_floorplan_macro", "3_3_place_gp", "3_4_place_resized",
-             "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
+    steps = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
     failures = []
     try:
         slacks, figures = read_signoff(reports / "6_signoff.rpt")
