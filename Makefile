@@ -1,4 +1,4 @@
-# Runoff-TM build and test targets. Tool commands come from tools/tools.mk.
+# Runoff-TM build and test targets. Tool commands come from tools/tools.mk and tools/signoff.mk.
 
 include tools/tools.mk
 include tools/signoff.mk
@@ -100,7 +100,9 @@ PNR_NETLIST = $(PNR_DIR)/synth/ro_tm.v
 
 .PHONY: pnr pnr-synth pnr-flow
 
-pnr: pnr-synth pnr-flow
+pnr:
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-flow
 	python3 syn/check_layout.py $(PNR_DIR)
 
 pnr-synth:
@@ -110,8 +112,10 @@ pnr-synth:
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@cat $(PNR_DIR)/synth/results.txt
 
-# the netlist and SDC stand in for the flow's own synthesis, which -o keeps from running
+# the flow's own synthesis only copies the netlist, and -o keeps make from redoing it
 pnr-flow:
+	@test -n "$(PNR_EXE)" || { echo "pnr-flow: the router is not installed"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "pnr-flow: no netlist, make pnr-synth comes first"; exit 1; }
 	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
