@@ -27,5 +27,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
+# Macros stand in columns with rows cut for 12 um beside each, where the router brings the pin
+# wires up to M5. With rows up to 2 um from the pins, a column of narrow macros kept DRC faults.
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+export MACRO_ROWS_HALO_X = 12
+
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl

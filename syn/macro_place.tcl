@@ -1,10 +1,8 @@
 # macros in columns from the right edge of the core inwards, pins facing the core
 #
-# Every origin is put on the 48 nm pitch of the M5 tracks and of the M4 tracks of the pins, so
-# each macro's pins get the same via access. Placed where the macro placer chose, macros of
-# one kind met the tracks at different offsets and some could not be reached without DRC faults.
+# Columns stand apart by the strip in front of their pins, which config.mk keeps free of rows.
 set pitch 0.048
-set column_gap 12.0
+set channel 12.0
 set row_gap 2.0
 
 proc snap_down {value pitch} {
@@ -25,7 +23,7 @@ foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     lappend macros [list [$inst getName] [expr {double([$master getWidth]) / $dbu}] \
-                      [expr {double([$master getHeight]) / $dbu}] [$master getName]]
+                      [expr {double([$master getHeight]) / $dbu}]]
   }
 }
 set macros [lsort -index 0 $macros]
@@ -37,17 +35,17 @@ set top $core_top
 foreach macro $macros {
   lassign $macro name width height
   if {$top - $height < $core_bottom} {
-    set column_right [expr {$column_right - $column_width - $column_gap}]
+    set column_right [expr {$column_right - $column_width - $channel}]
     set column_width 0.0
     set top $core_top
   }
   set x [snap_down [expr {$column_right - $width}] $pitch]
   set y [snap_down [expr {$top - $height}] $pitch]
-  if {$x < $core_left} {
+  if {$x - $channel < $core_left} {
     error "macro $name does not fit in the core"
   }
   place_macro -macro_name $name -location [list $x $y] -orientation R0 -exact
   [$block findInst $name] setPlacementStatus FIRM
-  set column_width [expr {max($column_width, $width)}]
+  set column_width [expr {max($column_width, $column_right - $x)}]
   set top [expr {$y - $row_gap}]
 }
