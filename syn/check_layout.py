@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off check of one layout: reads the flow's reports and logs, prints the figures and
-exits with 1 on a missing report or section, a line it cannot read, or a violation."""
+"""Sign-off check of a layout from the flow's reports and logs."""
 
 import argparse
 import re
@@ -109,13 +108,24 @@ def main():
     logs = args.work / "logs" / args.variant
     steps = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
     failures = []
-    try:
-        slacks, figures = read_signoff(reports / "6_signoff.rpt")
-        drc = read_drc(reports / "5_route_drc.rpt")
-        seconds, peak_kb = read_logs(logs, steps)
-    except CheckError as error:
-        print(f"layout check: FAILED: {error}")
+    results = {}
+    for name, reader, source in (("drc", read_drc, reports / "5_route_drc.rpt"),
+                                 ("logs", lambda path: read_logs(path, steps), logs),
+                                 ("signoff", read_signoff, reports / "6_signoff.rpt")):
+        try:
+            results[name] = reader(source)
+        except CheckError as error:
+            failures.append(str(error))
+    if "drc" in results:
+        print(f"router DRC violations {results['drc']}")
+    if "logs" in results:
+        seconds, peak_kb = results["logs"]
+        print(f"layout run time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.1f} GiB")
+    if failures:
+        print("layout check: FAILED: " + "; ".join(failures))
         return 1
+    drc = results["drc"]
+    slacks, figures = results["signoff"]
 
     width, height = figures["die"]
     print(f"cells {figures['cells']}, area {figures['cell_area']:.0f} um2 "
@@ -128,10 +138,8 @@ def main():
                   f"{failing} failing endpoints")
             if worst < 0:
                 failures.append(f"negative {check} slack at {corner}")
-    print(f"router DRC violations {drc}")
     print(f"signal nets {figures['signal_nets']}, unrouted {figures['unrouted_nets']}")
     print(f"ports without a minimum or maximum delay {figures['ports_without_delay']}")
-    print(f"layout run time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.1f} GiB")
     print(f"clock period {CLOCK_PERIOD_PS:.0f} ps")
 
     if drc:

@@ -26,8 +26,12 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# ports without a minimum or maximum delay
-set port_lines [split [check_setup -verbose -no_input_delay -no_output_delay] "\n"]
+# ports without a minimum or maximum delay, one line each in the check's own report
+set port_report $::env(REPORTS_DIR)/6_port_delays.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $port_report
+set port_file [open $port_report r]
+set port_lines [split [read $port_file] "\n"]
+close $port_file
 puts $report_file "ports without delay [llength [lsearch -all -inline -regexp $port_lines {\S}]]"
 
 # nets with two or more pins and no wire
