@@ -7,7 +7,7 @@ netlist=$(realpath "$1")
 stages=$(realpath "$2")
 work=$3
 threads=${EQ_THREADS:-4}
-budget=${EQ_BUDGET_S:-3600}
+budget=${EQ_BUDGET_S:-7200}
 lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
 
 # slow-corner cells, then the macros that the netlist places
