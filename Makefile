@@ -125,11 +125,11 @@ pnr-flow:
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 
 # the routed netlist against the RTL
-.PHONY: eqcheck gatesim
+.PHONY: equivalence gatesim
 
-eqcheck:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, make pnr comes first"; exit 1; }
-	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/eqcheck
+equivalence:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equivalence: no routed netlist, make pnr comes first"; exit 1; }
+	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/equivalence
 
 # the latency test on the synthesized netlist, started from unknown values
 GATE_DIR = $(abspath $(BUILD))/gatesim
