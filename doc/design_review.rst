@@ -254,4 +254,10 @@ were reviewed again afterwards.
      - low
      - The charge compares are timed from the table read, and the text says so.
      - ``make synth``; ``credit_zero``, ``credit_long``
-
+   * - The selection's state write is moved one cycle late for timing. The harness assumption that
+       a dequeued flow is QUEUED read the stored state, which still says QUEUED for the flow
+       selected in the cycle before.
+     - low
+     - The harness tests the architectural state, as the checkers do. No fault was found in the
+       design: every reader of the stored state tests only for IDLE or QUARANTINED.
+     - ``make formal`` (``credit``, ``lists``, ``top``); scheduler unit test; ``make test``

@@ -230,6 +230,12 @@ that wins gets its flag from the arrival, the release or the charge. A lone flow
 packets is charged and selected again in every cycle, with its credit and EC forwarded from the
 charge rather than read back.
 
+The selection writes its flow's state (IN_SERVICE) one cycle late, below every other writer of that
+cycle, because the selected flow is known too late for a 512-way decode. Until then the stored state
+of that flow reads QUEUED. Every reader in the scheduler tests only for IDLE or QUARANTINED, so none
+can tell the two apart, and a charge of the flow in that cycle overrides the late write. The
+checkers see the architectural state, which takes the pending write into account.
+
 .. list-table::
    :header-rows: 1
 
@@ -422,9 +428,9 @@ data in the cycle of the address.
    * - packet queue head
      - ``ro_fbuf``
      - 512 x 11
-     - 1 read, 2 writes
+     - 3 reads, 2 writes
      - flops, two slices
-     - two writes, data in the address cycle
+     - three lookups and two writes, data in the address cycle
    * - packet queue tail
      - ``ro_fbuf``
      - 512 x 10
@@ -437,12 +443,12 @@ data in the cycle of the address.
      - 3 reads, 1 write
      - flops, banks
      - three reads (activation, selection, APB) in the address cycle, reset value
-   * - per-flow buffer counts
+   * - per-flow cap and buffer count
      - ``ro_ingress``
-     - 512 x 11
-     - 4 reads, 3 writes
+     - 512 x 22
+     - 4 reads, 4 writes
      - flops, banks
-     - three updates and the cap sweep in one cycle, reset to 0
+     - three count updates and the APB or cap-check port in one cycle, reset values
    * - active-list next pointers
      - ``ro_alist``
      - 512 x 9

@@ -89,6 +89,8 @@ module ro_ebrr
   // per-flow state
   flow_state_e state_q[NUM_FLOWS];
   flow_state_e state_d[NUM_FLOWS];
+  logic select_valid_q;
+  flow_t select_flow_q;
 
   // round counter
   round_t rc_q;
@@ -386,11 +388,31 @@ module ro_ebrr
   assign ebrr_flowtab_select_flow_s2 = select_flow_s2;
   assign ebrr_flowtab_round = rc_q;
 
-  // flow state, the selection overrides the other writers
+  // The selection's IN_SERVICE write lands one cycle late, below every other writer, because the
+  // selected flow is known too late for a 512-way decode. Until then the flow still reads QUEUED,
+  // which every reader here treats like IN_SERVICE, and a charge in that cycle overrides the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= select_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_s2) begin
+      select_flow_q <= select_flow_s2;
+    end
+  end
+
+  // flow state
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       state_d[flow] = state_q[flow];
       ebrr_flowtab_flow_idle[flow] = state_q[flow] == FLOW_IDLE;
+    end
+    if (select_valid_q) begin
+      state_d[select_flow_q] = FLOW_IN_SERVICE;
     end
     if (activate_s2) begin
       state_d[ing_sched_arrival_s2.flow] = FLOW_QUEUED;
@@ -401,9 +423,6 @@ module ro_ebrr
     if (charge_s2) begin
       state_d[service_flow_q] = charge_hold_s2 ? FLOW_QUARANTINED :
                                 requeue_s2 ? FLOW_QUEUED : FLOW_IDLE;
-    end
-    if (select_s2) begin
-      state_d[select_flow_s2] = FLOW_IN_SERVICE;
     end
   end
 

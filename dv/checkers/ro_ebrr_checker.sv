@@ -3,7 +3,9 @@ module ro_ebrr_checker
 (
     input logic                        clk,
     input logic                        rst_n,
-    input flow_state_e                 state_q                [NUM_FLOWS],
+    input flow_state_e                 state_stored_q         [NUM_FLOWS],
+    input logic                        select_valid_q,
+    input flow_t                       select_flow_q,
     input logic                        service_valid_q,
     input flow_t                       service_flow_q,
     input credit_t                     credit_s2,
@@ -34,6 +36,18 @@ module ro_ebrr_checker
     input flow_t                       held_flow
 );
 
+  // architectural flow state: the selection's own write reaches the stored state a cycle late
+  flow_state_e flow_state[NUM_FLOWS];
+
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      flow_state[flow] = state_stored_q[flow];
+    end
+    if (select_valid_q) begin
+      flow_state[select_flow_q] = FLOW_IN_SERVICE;
+    end
+  end
+
   localparam int CountW = FLOW_W + 1;
 
   typedef logic [CountW-1:0] count_t;
@@ -51,8 +65,8 @@ module ro_ebrr_checker
 
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-      queued[flow] = state_q[flow] == FLOW_QUEUED;
-      in_service[flow] = state_q[flow] == FLOW_IN_SERVICE;
+      queued[flow] = flow_state[flow] == FLOW_QUEUED;
+      in_service[flow] = flow_state[flow] == FLOW_IN_SERVICE;
     end
     member_total = '0;
     for (int list = 0; list < NUM_LISTS; list++) begin
@@ -137,13 +151,13 @@ module ro_ebrr_checker
 
   // quarantine
   a_release_of_held :
-  assert property (release_valid |-> state_q[release_flow] == FLOW_QUARANTINED);
+  assert property (release_valid |-> flow_state[release_flow] == FLOW_QUARANTINED);
   a_release_enqueues :
   assert property (release_valid && release_queued |->
                    (activate_valid && activate_flow == release_flow) ||
                    (requeue_valid && requeue_flow == release_flow));
   a_held_shown :
-  assert property (held_valid |-> state_q[held_flow] == FLOW_QUARANTINED);
+  assert property (held_valid |-> flow_state[held_flow] == FLOW_QUARANTINED);
   a_held_not_listed :
   assert property (held_valid |-> !member_q[held_flow]);
 
@@ -168,7 +182,9 @@ endmodule
 bind ro_ebrr ro_ebrr_checker u_ebrr_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .state_q                (state_q),
+    .state_stored_q         (state_q),
+    .select_valid_q         (select_valid_q),
+    .select_flow_q          (select_flow_q),
     .service_valid_q        (service_valid_q),
     .service_flow_q         (service_flow_q),
     .credit_s2              (credit_s2),

@@ -3,7 +3,9 @@ module ro_tm_checker
 (
     input logic                        clk,
     input logic                        rst_n,
-    input flow_state_e                 state_q          [NUM_FLOWS],
+    input flow_state_e                 state_stored_q   [NUM_FLOWS],
+    input logic                        select_valid_q,
+    input flow_t                       select_flow_q,
     input round_t                      rc_q,
     input logic                        service_valid_q,
     input flow_t                       service_flow_q,
@@ -52,6 +54,18 @@ module ro_tm_checker
     input logic                        fatal_link,
     input logic                        replay_broken_s5
 );
+
+  // architectural flow state: the selection's own write reaches the stored state a cycle late
+  flow_state_e flow_state[NUM_FLOWS];
+
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      flow_state[flow] = state_stored_q[flow];
+    end
+    if (select_valid_q) begin
+      flow_state[select_flow_q] = FLOW_IN_SERVICE;
+    end
+  end
 
   localparam int SumW = COUNT_W + 2;
   localparam int PipeDepth = 3;
@@ -163,15 +177,15 @@ module ro_tm_checker
       rewriting[flow] = in_service && (rewritten_s2 || (!service_first_q && service_phi_bad_q));
       credit_ok[flow] = stale_q[flow] || rewriting[flow] || (stored_credit_q[flow] >= CreditOne &&
           (requantized_q[flow] || stored_credit_q[flow] <= table_phi[flow]));
-      if (state_q[flow] == FLOW_QUARANTINED) begin
+      if (flow_state[flow] == FLOW_QUARANTINED) begin
         membership_ok[flow] = !in_service && held_backlog_q[flow] == (packets_q[flow] != '0);
       end else begin
         membership_ok[flow] =
-            (state_q[flow] == FLOW_QUEUED) == (packets_q[flow] != '0 && !in_service) &&
-            (state_q[flow] == FLOW_IN_SERVICE) == in_service &&
+            (flow_state[flow] == FLOW_QUEUED) == (packets_q[flow] != '0 && !in_service) &&
+            (flow_state[flow] == FLOW_IN_SERVICE) == in_service &&
             !held_backlog_q[flow] && !release_request_q[flow];
       end
-      waiting_ok[flow] = state_q[flow] != FLOW_QUEUED ||
+      waiting_ok[flow] = flow_state[flow] != FLOW_QUEUED ||
           round_t'(rc_q - joined_round_q[flow]) < round_t'(NUM_LISTS);
     end
   end
@@ -309,7 +323,9 @@ endmodule
 bind ro_tm ro_tm_checker u_tm_checker (
     .clk              (clk),
     .rst_n            (rst_sync_n),
-    .state_q          (u_ebrr.state_q),
+    .state_stored_q   (u_ebrr.state_q),
+    .select_valid_q   (u_ebrr.select_valid_q),
+    .select_flow_q    (u_ebrr.select_flow_q),
     .rc_q             (u_ebrr.rc_q),
     .service_valid_q  (u_ebrr.service_valid_q),
     .service_flow_q   (u_ebrr.service_flow_q),

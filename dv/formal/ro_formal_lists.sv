@@ -3,7 +3,9 @@ module ro_formal_lists
 (
     input logic                        clk,
     input logic                        rst_n,
-    input flow_state_e                 state_q            [NUM_FLOWS],
+    input flow_state_e                 state_stored_q     [NUM_FLOWS],
+    input logic                        select_valid_q,
+    input flow_t                       select_flow_q,
     input logic                        service_valid_q,
     input flow_t                       service_flow_q,
     input logic                        service_backlog_q,
@@ -36,6 +38,18 @@ module ro_formal_lists
     input logic                        deferred_q,
     input flow_t                       deferred_flow_q
 );
+
+  // architectural flow state: the selection's own write reaches the stored state a cycle late
+  flow_state_e flow_state[NUM_FLOWS];
+
+  always_comb begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      flow_state[flow] = state_stored_q[flow];
+    end
+    if (select_valid_q) begin
+      flow_state[select_flow_q] = FLOW_IN_SERVICE;
+    end
+  end
 
   localparam int ListCountW = FLOW_W + 1;
 
@@ -145,13 +159,13 @@ module ro_formal_lists
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       in_service[flow] = service_valid_q && service_flow_q == flow_t'(flow);
-      if (rst_n && state_q[flow] == FLOW_QUARANTINED) begin
+      if (rst_n && flow_state[flow] == FLOW_QUARANTINED) begin
         assert (!member_q[flow] && !in_service[flow]);
         assert (held_backlog_q[flow] == (packets_q[flow] != '0));
       end else if (rst_n) begin
         assert (!held_backlog_q[flow] && !release_request_q[flow]);
         assert (member_q[flow] == (packets_q[flow] != '0 && !in_service[flow]));
-        assert (state_q[flow] == (member_q[flow] ? FLOW_QUEUED :
+        assert (flow_state[flow] == (member_q[flow] ? FLOW_QUEUED :
                                   in_service[flow] ? FLOW_IN_SERVICE : FLOW_IDLE));
       end
     end
@@ -238,7 +252,9 @@ endmodule
 bind `RO_FORMAL_TARGET ro_formal_lists u_formal_lists (
     .clk                (clk),
     .rst_n              (rst_sync_n),
-    .state_q            (u_ebrr.state_q),
+    .state_stored_q     (u_ebrr.state_q),
+    .select_valid_q     (u_ebrr.select_valid_q),
+    .select_flow_q      (u_ebrr.select_flow_q),
     .service_valid_q    (u_ebrr.service_valid_q),
     .service_flow_q     (u_ebrr.service_flow_q),
     .service_backlog_q  (u_ebrr.service_backlog_q),

@@ -346,7 +346,8 @@ module ro_formal_scheduler
 
   always_comb begin
     if (ebrr_alist_dequeue_valid_s2) begin
-      assume (u_ebrr.state_q[list_head_s2] == FLOW_QUEUED ||
+      assume ((u_ebrr.state_q[list_head_s2] == FLOW_QUEUED &&
+               !(u_ebrr.select_valid_q && u_ebrr.select_flow_q == list_head_s2)) ||
               (ebrr_alist_activate_valid_s2 && ebrr_alist_activate_flow_s2 == list_head_s2) ||
               (ebrr_alist_requeue_valid_s2 && ebrr_alist_requeue_flow_s2 == list_head_s2));
     end
