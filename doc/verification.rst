@@ -423,6 +423,15 @@ the window with a model of their own. The cases run at both sizes.
    * - nak limit
      - the flit damaged on the wire at every arrival, ``NAK_LIMIT`` 2
      - the third replay refused, ``ERR_NAK_LIMIT`` logged and the link silent
+   * - first NAK after reset
+     - NAK 0 as the first acknowledge after a reset, ``NAK_LIMIT`` 0 and then 1
+     - with 0 the replay is refused, logged as type 13 with 0 and ``fatal`` rises; with 1 it
+       starts and is counted
+   * - acknowledges in chosen cycles
+     - an ACK past the replay start in the cycle after the NAK, an ACK of every flit during the
+       first replay read, a NAK while two new flits are in flight, and an ACK before, in and after
+       the timer's expiry cycle
+     - the replay pointer, the end of the replay and the timer as the specification's tables give
 
 Coverage and CI
 ---------------
