@@ -429,8 +429,8 @@ the window with a model of their own. The cases run at both sizes.
        starts and is counted
    * - acknowledges in chosen cycles
      - an ACK past the replay start in the cycle after the NAK, an ACK of every flit during the
-       first replay read, a NAK while two new flits are in flight, and an ACK before, in and after
-       the timer's expiry cycle
+       first replay read, a NAK while two new flits are in flight, an ACK in and after the
+       timer's expiry cycle, and a repeated ACK of o-1 in that cycle
      - the replay pointer, the end of the replay and the timer as the specification's tables give
 
 Coverage and CI
