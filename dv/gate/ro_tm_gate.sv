@@ -69,8 +69,10 @@ module ro_tm
 
   final $display("gate: control outputs known in %0d cycles after reset", known_cycles);
 
-  // the testbench's fault hooks reach into the buffer banks, which the netlist has flattened
+  // the testbench's fault hooks reach into RAMs that the netlist has flattened
   ro_gate_fbuf u_fbuf ();
+  ro_gate_egress u_egress ();
+  ro_gate_flowtab u_flowtab ();
 
 endmodule
 
@@ -85,4 +87,12 @@ module ro_gate_ram;
     $error("gate: bit flips are not available in the netlist (bank word %0d, bit %0d)",
            index, bit_index);
   endtask
+endmodule
+
+module ro_gate_egress;
+  ro_gate_ram u_replay_data ();
+endmodule
+
+module ro_gate_flowtab;
+  ro_gate_ram u_credit_ram ();
 endmodule
