@@ -261,3 +261,78 @@ were reviewed again afterwards.
      - The harness tests the architectural state, as the checkers do. No fault was found in the
        design: every reader of the stored state tests only for IDLE or QUARANTINED.
      - ``make formal`` (``credit``, ``lists``, ``top``); scheduler unit test; ``make test``
+
+Open points before release
+--------------------------
+
+The known issues and the gaps of the proofs and the reference model were reviewed as a whole
+before the first release. Each row gives the finding, what was done and the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Finding
+     - Severity
+     - Fix or status
+     - Covered by
+   * - The scheduler step and the bank-conflict stall missed 2.5 ns by 240 ps in the static
+       report.
+     - high
+     - The selection takes the head packet from the active list, the stall is prepared from
+       registers, the acknowledge tests compare with o and n, and the selection's state write
+       lands a cycle late. The static report still misses by 113 ps on 18 endpoints, and the
+       layout estimate meets the clock. The miss is listed in the README.
+     - ``make synth``
+   * - The replay store was held in flops, split only to stay under the size limit.
+     - medium
+     - The replay data is one ``fakeram7_64x256`` behind ``ro_ram_sp``, and the check bits and
+       fields stay in flops beside it. The storage table of the microarchitecture gives every
+       array over 4,096 bits and why each flop array needs flops.
+     - replay tests, ``replay_broken_copy``, egress unit test, ``make formal`` (``replay``)
+   * - The buffer accounting proof was bounded.
+     - medium
+     - Strengthening invariants are written and run in every simulation. Their induction step did
+       not finish within its time-out, so the proof stays bounded at depth 18 and the gap is
+       listed in the README.
+     - ``make formal`` (``accounting``), ``make formal-accounting_induction``
+   * - ``random_errors`` seed 4 failed under Verilator on the over-length count.
+     - medium
+     - The testbench was wrong: an over-length flit that arrives after its packet was ended early
+       is discarded at intake and not counted. Seeds 1 to 16 pass at both sizes in both
+       simulators.
+     - ``random_errors`` in ``make test`` and ``make coverage``
+   * - The reference model placed every arrival two cycles after the transfer, did not accept a
+       broken replay copy, and placed one selection a cycle early after a double-bit end.
+     - medium
+     - The model places arrivals by the held-write rule of the specification, accepts a stomped
+       tail of zero data in place of a broken copy, and sees a double-bit end two cycles after the
+       damaged read.
+     - ``held_write``, ``replay_broken_copy``, ``ecc_double_hold`` seed 22 at the proof size
+   * - The scrub reported a damaged word again on every pass and without its flow.
+     - low
+     - A damaged word is reported once until it is written again. The specification states why
+       the scrub gives the address alone.
+     - ``scrub_double``; buffer unit test ``fbuf_scrub``
+   * - CI took 50 to 62 minutes on 8 cores.
+     - medium
+     - Each testbench is built once for coverage, the largest generated files are compiled
+       without optimization, and the job counts follow the cores.
+     - ``.ci/run`` (times in the README)
+   * - One cap applied to every flow, and a byte write cleared the other bytes of a register.
+     - medium
+     - A cap per flow in its own register window, and writes with partial strobes refused with
+       ``pslverr``.
+     - ``cap_pair``, ``cap_lower``, ``cap_raise``, ``cap_after_reset``, ``cap_range``,
+       ``cap_random``, ``strobes``, ``strobe_release``; register unit test
+   * - A write whose setup phase fell in the last cycle of the synchronized reset completed
+       without effect.
+     - medium
+     - The registers' access decode has no reset, so that setup phase is still decoded.
+     - ``cap_after_reset``
+   * - The specification did not say when a damaged credit word is found.
+     - low
+     - It is found at selection and replaced by phi, and the flow keeps its EC and list.
+     - ``flowtab_parity``, ``flowtab_parity_ahead``
+
