@@ -1,5 +1,5 @@
 #!/bin/bash
-# usage: tools/equivalence.sh NETLIST STAGES WORK
+# usage: [EQ_DEFINES=MACROS] tools/equivalence.sh NETLIST STAGES WORK
 # proves NETLIST equal to the RTL of rtl/ro_tm.f; WORK is emptied first
 set -euo pipefail
 
@@ -9,6 +9,10 @@ work=$3
 threads=${EQ_THREADS:-4}
 budget=${EQ_BUDGET_S:-7200}
 lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
+defines=()
+for name in ${EQ_DEFINES:-}; do
+  defines+=(-D "$name")
+done
 
 # slow-corner cells, then the macros that the netlist places
 libs=()
@@ -32,7 +36,7 @@ cp -r "$stages" "$work/in/stages"
 
 sources=$(grep -vE '^\s*(#|//|$)' rtl/ro_tm.f | grep -v '^rtl/mem/model/')
 gatesyn ref --top ro_tm $(printf -- '--lib %s ' "${libs[@]}") --findings "$work/in/findings.txt" \
-  -o "$work/in/ref.v" $sources >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
+  "${defines[@]}" -o "$work/in/ref.v" $sources >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
 
 # an out-of-range index reads x in the RTL, which synthesis may fill as it likes
 if grep -qE '^(undriven|full_case|parallel_case|z) ' "$work/in/findings.txt"; then
@@ -41,6 +45,9 @@ if grep -qE '^(undriven|full_case|parallel_case|z) ' "$work/in/findings.txt"; th
   exit 1
 fi
 
+# Against this reference the control rule finds no partner for a register that drives a clear,
+# so it is off. controls: plain stands in: every clock and clear of the netlist must come through
+# buffers from one input or from the end of the reset synchronizer.
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat >"$work/job.yaml" <<JOB
 input_paths:
@@ -53,6 +60,8 @@ mode: replace
 golden_x: dont_care
 coarse_cells: true
 clock: ['clk']
+control_rule: off
+controls: plain
 hints: ['in/stages']
 threads: $threads
 budget_wall_s: $budget

@@ -46,7 +46,15 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top ro_tm {*}$sources
+# SYNTH_DEFINES picks the size, RO_PROOF_SIZE for the proof size
+set define_args {}
+if {[info exists env(SYNTH_DEFINES)]} {
+  foreach name $env(SYNTH_DEFINES) {
+    lappend define_args -define $name
+  }
+}
+
+read_rtl -top ro_tm {*}$define_args {*}$sources
 set_reset_inputs rst_n
 
 # registers keep their polarity so that equivalence checks can pair them
