@@ -90,8 +90,15 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# layout at the slow and fast corners (outside CI), in $(BUILD)/pnr
-PNR_DIR = $(abspath $(BUILD))/pnr
+# layout at the slow and fast corners (outside CI), in $(BUILD)/pnr/$(PNR_SIZE)
+# The proof size is laid out by default. PNR_SIZE=full lays out the full size, whose layouts
+# have not passed the router's DRC.
+PNR_SIZE ?= proof
+ifeq ($(filter $(PNR_SIZE),$(SIZES)),)
+  $(error PNR_SIZE must be one of: $(SIZES))
+endif
+PNR_DEFINES = $(if $(filter proof,$(PNR_SIZE)),RO_PROOF_SIZE)
+PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_SIZE)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/ro_tm/base
 PNR_NETLIST = $(PNR_DIR)/synth/ro_tm.v
 
@@ -105,7 +112,7 @@ pnr:
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
-	$(call PNR_SYNTH_RUN,$(PNR_DIR)/synth/stages) $(PNR_DIR)/synth >$(PNR_DIR)/synth/synth.log 2>&1 \
+	$(call PNR_SYNTH_RUN,$(PNR_DIR)/synth/stages,$(PNR_DEFINES)) $(PNR_DIR)/synth >$(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@cat $(PNR_DIR)/synth/results.txt
 
@@ -126,16 +133,16 @@ pnr-flow:
 
 equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equivalence: no routed netlist, make pnr comes first"; exit 1; }
-	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/equivalence
+	$(call EQ_RUN,$(PNR_DEFINES)) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/equivalence/$(PNR_SIZE)
 
-# the latency test on the synthesized netlist, started from unknown values
-GATE_DIR = $(abspath $(BUILD))/gatesim
+# the latency test on the layout's synthesized netlist, at its size, started from unknown values
+GATE_DIR = $(abspath $(BUILD))/gatesim/$(PNR_SIZE)
 
 gatesim:
 	@test -f $(PNR_NETLIST) || { echo "gatesim: no netlist, make pnr-synth comes first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module ro_tm(/module ro_tm_netlist(/' $(PNR_NETLIST) >$(GATE_DIR)/ro_tm_netlist.v
-	$(call GATE_SIM_RUN,$(GATE_DIR)/ro_tm_netlist.v) >$(GATE_DIR)/latency.log 2>&1 \
+	$(call GATE_SIM_RUN,$(GATE_DIR)/ro_tm_netlist.v,$(PNR_DEFINES)) >$(GATE_DIR)/latency.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/latency.log; exit 1; }
 	@grep -E '^(MEASURE|TEST|gate:)' $(GATE_DIR)/latency.log
 	@grep -q '^TEST latency PASSED' $(GATE_DIR)/latency.log
