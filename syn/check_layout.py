@@ -6,15 +6,18 @@ import re
 import sys
 from pathlib import Path
 
+CLOCK = "clk"
 CLOCK_PERIOD_PS = 2500.0
 CORNERS = ("WC", "BC")
 
 SLACK_LINE = re.compile(
     r"slack (\w+) (setup|hold) worst (\S+) total (-?[\d.]+) failing (\d+)$")
+CLOCK_LINE = re.compile(r"clock (\S+) period (-?[\d.]+)$")
 PORTS_LINE = re.compile(r"ports without delay (\d+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 CELLS_LINE = re.compile(
-    r"cells (\d+) area ([\d.]+) macros (\d+) macro_area ([\d.]+) die ([\d.]+) ([\d.]+)$")
+    r"cells (\d+) area ([\d.]+) macros (\d+) macro_area ([\d.]+) die ([\d.]+) ([\d.]+) "
+    r"core ([\d.]+) ([\d.]+)$")
 
 DRC_LINES = (
     re.compile(r"violation type: (.+)$"),
@@ -36,13 +39,15 @@ def read_signoff(path):
     if not path.is_file():
         raise CheckError(f"missing report {path}")
     slacks = {}
-    figures = {}
+    figures = {"clocks": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if match := SLACK_LINE.match(line):
             corner, check, worst, total, failing = match.groups()
             if worst == "none":
                 raise CheckError(f"{path.name}:{number}: no timed path at {corner} for {check}")
             slacks[(corner, check)] = (float(worst), float(total), int(failing))
+        elif match := CLOCK_LINE.match(line):
+            figures["clocks"][match.group(1)] = float(match.group(2))
         elif match := PORTS_LINE.match(line):
             figures["ports_without_delay"] = int(match.group(1))
         elif match := NETS_LINE.match(line):
@@ -54,12 +59,15 @@ def read_signoff(path):
             figures["macros"] = int(match.group(3))
             figures["macro_area"] = float(match.group(4))
             figures["die"] = (float(match.group(5)), float(match.group(6)))
+            figures["core"] = (float(match.group(7)), float(match.group(8)))
         else:
             raise CheckError(f"{path.name}:{number}: unparsed line: {line!r}")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise CheckError(f"{path.name}: no {check} line for corner {corner}")
+    if CLOCK not in figures["clocks"]:
+        raise CheckError(f"{path.name}: no period for clock {CLOCK}")
     for key in ("ports_without_delay", "signal_nets", "cells"):
         if key not in figures:
             raise CheckError(f"{path.name}: section {key} missing")
@@ -128,9 +136,12 @@ def main():
     slacks, figures = results["signoff"]
 
     width, height = figures["die"]
+    core_width, core_height = figures["core"]
+    used = (figures["cell_area"] + figures["macro_area"]) / (core_width * core_height)
     print(f"cells {figures['cells']}, area {figures['cell_area']:.0f} um2 "
           f"and {figures['macros']} macros of {figures['macro_area']:.0f} um2, "
-          f"die {width:.1f} x {height:.1f} um")
+          f"die {width:.1f} x {height:.1f} um, core {core_width:.1f} x {core_height:.1f} um, "
+          f"utilization {100 * used:.1f}% without taps and fill")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             worst, total, failing = slacks[(corner, check)]
@@ -140,7 +151,10 @@ def main():
                 failures.append(f"negative {check} slack at {corner}")
     print(f"signal nets {figures['signal_nets']}, unrouted {figures['unrouted_nets']}")
     print(f"ports without a minimum or maximum delay {figures['ports_without_delay']}")
-    print(f"clock period {CLOCK_PERIOD_PS:.0f} ps")
+    for name, period in sorted(figures["clocks"].items()):
+        print(f"clock {name} period {period:.1f} ps")
+    if abs(figures["clocks"][CLOCK] - CLOCK_PERIOD_PS) > 0.01:
+        failures.append(f"clock {CLOCK} timed at {figures['clocks'][CLOCK]} ps, not {CLOCK_PERIOD_PS:.0f} ps")
 
     if drc:
         failures.append("router DRC violations")

@@ -8,7 +8,7 @@ endif
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))ro_tm.sdc
 
-# macros are taken from the netlist, so the list follows the RAM wrappers
+# macros are taken from the netlist, so the list follows the RAM wrappers (none at the proof size)
 MACRO_NAMES := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(SYNTH_NETLIST_FILES)))
 export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)

@@ -26,6 +26,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# clock periods as timed
+foreach clock [all_clocks] {
+  puts $report_file "clock [get_name $clock] period [get_property $clock period]"
+}
+
 # ports without a minimum or maximum delay, one line each in the check's own report
 set port_report $::env(REPORTS_DIR)/6_port_delays.rpt
 check_setup -verbose -no_input_delay -no_output_delay > $port_report
@@ -69,7 +74,9 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 set die [[ord::get_db_block] getDieArea]
-puts $report_file [format "cells %d area %.1f macros %d macro_area %.1f die %.1f %.1f" \
+set core [[ord::get_db_block] getCoreArea]
+puts $report_file [format "cells %d area %.1f macros %d macro_area %.1f die %.1f %.1f core %.1f %.1f" \
                      $cells $cell_area $macros $macro_area \
-                     [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+                     [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}] \
+                     [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
 close $report_file
