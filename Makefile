@@ -128,12 +128,16 @@ pnr-flow:
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 
-# the routed netlist against the RTL
-.PHONY: equivalence gatesim
+# the routed netlist against the RTL, and the synthesized one for a size without a routed netlist
+.PHONY: equivalence equivalence-synth gatesim
 
 equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equivalence: no routed netlist, make pnr comes first"; exit 1; }
 	$(call EQ_RUN,$(PNR_DEFINES)) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/equivalence/$(PNR_SIZE)
+
+equivalence-synth:
+	@test -f $(PNR_NETLIST) || { echo "equivalence-synth: no netlist, make pnr-synth comes first"; exit 1; }
+	$(call EQ_RUN,$(PNR_DEFINES)) $(PNR_NETLIST) $(PNR_DIR)/synth/stages $(BUILD)/equivalence-synth/$(PNR_SIZE)
 
 # the latency test on the layout's synthesized netlist, at its size, started from unknown values
 GATE_DIR = $(abspath $(BUILD))/gatesim/$(PNR_SIZE)
