@@ -11,7 +11,8 @@ SIZES := full proof
 size_define = $(if $(filter proof,$(1)),+define+RO_PROOF_SIZE)
 size_slang = $(if $(filter proof,$(1)),-DRO_PROOF_SIZE)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants coverage synth long clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants mutant-proofs coverage synth long \
+  clean
 
 all: ci
 
@@ -80,6 +81,10 @@ long:
 mutants:
 	python3 scripts/run_mutants.py --run '$(SIM_RUN)' --define-prefix '$(SIM_DEFINE_PREFIX)' \
 	  --jobs $(JOBS) --work $(BUILD)/mutants
+
+# equivalence proofs of the rows marked equivalent, outside CI
+mutant-proofs:
+	python3 scripts/prove_mutants.py --jobs $(JOBS) --work $(BUILD)/mutant-proofs
 
 # full-size synthesis at the slow corner, netlist and reports in $(BUILD)/synth
 synth:

@@ -15,6 +15,7 @@ TOP_FILELIST = "dv/tb/ro_tm_tb.f"
 TOP_MODULE = "ro_tm_tb"
 SEARCH_LINES = 60
 MAX_WAIVERS = 2
+PROOF_DIR = "dv/mutants/equivalence"
 
 
 def read_table(path):
@@ -170,6 +171,10 @@ def main():
             sys.exit(f"{row['id']}: a waiver needs a reason (waived: REASON)")
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"{len(waived)} rows are waived, at most {MAX_WAIVERS} may be")
+    for row in rows:
+        proof = os.path.join(PROOF_DIR, row["id"] + ".eqy")
+        if row["status"].startswith("equivalent:") and not os.path.exists(os.path.join(args.root, proof)):
+            sys.exit(f"{row['id']}: an equivalent row needs its proof, {proof} (make mutant-proofs runs it)")
     if args.names:
         rows = [row for row in rows if row["unit"] in args.names or row["id"] in args.names]
     if not rows:

@@ -1,15 +1,14 @@
 [gold]
-read_slang ro_pkg.sv ro_csr.sv --top ro_csr
+read_slang gold/rtl/ro_pkg.sv gold/rtl/ro_csr.sv --top ro_csr
 prep -top ro_csr
 
 [gate]
-read_slang ro_pkg.sv ro_csr_mut.sv --top ro_csr_mut
-rename ro_csr_mut ro_csr
+read_slang gate/rtl/ro_pkg.sv gate/rtl/ro_csr.sv --top ro_csr
 prep -top ro_csr
 
-[strategy simple]
-use sat
-depth 5
+[strategy pdr]
+use sby
+engine abc pdr
 
 [script]
 async2sync
