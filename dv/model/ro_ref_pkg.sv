@@ -22,6 +22,10 @@ package ro_ref_pkg;
   localparam int RESTART_REACH = 4;
   localparam int REPLAY_GAP = 16;
   localparam int HELD_WRITE_SLACK = 2;
+  localparam int TAIL_CASES = 3;
+  localparam int TAIL_CASE_BEFORE = 0;
+  localparam int TAIL_CASE_SAME = 1;
+  localparam int TAIL_CASE_AFTER = 2;
   // a replayed flit may be read just before the acknowledge of its copy is taken
   localparam int COPY_RELEASE_LAG = 10;
   // the timer restarts no earlier than this many cycles before the last replayed flit leaves
@@ -212,6 +216,7 @@ package ro_ref_pkg;
     int link_end;
     bit added_end;
     int last_link_cycle;
+    int tail_case;
     ref_flit_t flits[$];
 
     function new(int packet_id, int packet_flow, int transfer_cycle);
@@ -230,6 +235,7 @@ package ro_ref_pkg;
       this.link_end = -1;
       this.added_end = 0;
       this.last_link_cycle = NEVER;
+      this.tail_case = -1;
     endfunction
 
     // flits expected on the link, up to a poisoned flit
@@ -512,6 +518,12 @@ package ro_ref_pkg;
       active   = packet;
     endfunction
 
+    function int queued_flows();
+      int total = 0;
+      for (int k = 0; k < NUM_LISTS; k++) total += lists[k].size();
+      return total;
+    endfunction
+
     function string show_lists();
       string text = "";
       for (int d = 0; d < NUM_LISTS; d++) begin
@@ -578,6 +590,11 @@ package ro_ref_pkg;
     int held_writes;
     int delayed_heads;
     bit delayed_flows[int];
+    int last_tail;
+    ro_ref_packet last_tail_packet;
+    int tail_case_heads[TAIL_CASES];
+    int tail_case_decisive[TAIL_CASES];
+    int last_requeue[NUM_LISTS];
     ro_ref_packet pending_nospace[$];
     int nospace_used[$];
     int stored_total;
@@ -745,6 +762,13 @@ package ro_ref_pkg;
       uncertain_admissions = 0;
       held_writes = 0;
       delayed_heads = 0;
+      last_tail = NEVER;
+      last_tail_packet = null;
+      foreach (tail_case_heads[k]) begin
+        tail_case_heads[k] = 0;
+        tail_case_decisive[k] = 0;
+      end
+      foreach (last_requeue[k]) last_requeue[k] = NEVER;
       branch_splits = 0;
       latency_worst = -1;
       latency_samples = 0;
@@ -1111,6 +1135,10 @@ package ro_ref_pkg;
              ));
         discard_rest = 1;
       end
+      if (flit.tail) begin
+        last_tail = now;
+        last_tail_packet = open_packet;
+      end
       store_flit(open_packet, stored);
     endfunction
 
@@ -1166,8 +1194,21 @@ package ro_ref_pkg;
     // except in the cycle after a missing tail, where the added flit is written.
     function void place_arrivals(tm_sample_t s);
       bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
+      bit low_after_tail = !s.xbar_ready && open_packet == null && last_tail == now - 1 &&
+          now != repair_cycle + 1;
+      bit tail_now = s.xbar_valid && s.xbar_ready && s.xbar_flit.tail && !s.xbar_flit.head;
       ro_ref_packet kept[$];
       if (held) held_writes++;
+
+      // the tail's own write held in the cycle after its transfer, behind a head sent right after
+      if (held && last_tail == now - 2 && last_tail_packet != null) begin
+        foreach (placing[k]) begin
+          if (placing[k].head_cycle != now - 1) continue;
+          mark_tail_case(last_tail_packet, TAIL_CASE_AFTER);
+          mark_tail_case(placing[k], TAIL_CASE_AFTER);
+        end
+      end
+
       foreach (placing[k]) begin
         ro_ref_packet packet = placing[k];
         if (held) begin
@@ -1180,6 +1221,10 @@ package ro_ref_pkg;
           continue;
         end
         packet.placed = 1;
+        if (packet.arrival_cycle > packet.head_cycle + 2 && tail_now && packet == open_packet)
+          mark_tail_case(packet, TAIL_CASE_BEFORE);
+        if (low_after_tail && packet.head_cycle == now - 1)
+          mark_tail_case(packet, TAIL_CASE_SAME);
         if (packet.arrival_cycle > packet.head_cycle + 2) begin
           delayed_heads++;
           delayed_flows[packet.flow] = 1;
@@ -1190,6 +1235,14 @@ package ro_ref_pkg;
         if (packet.admitted) arrivals[packet.arrival_cycle] = packet;
       end
       placing = kept;
+    endfunction
+
+    function void mark_tail_case(ro_ref_packet packet, int kind);
+      if (packet.tail_case >= 0) return;
+      packet.tail_case = kind;
+      tail_case_heads[kind]++;
+      note(1, $sformatf("%s placed next to a tail with xbar_ready low (case %0d)",
+                        packet.describe(), kind));
     endfunction
 
     // xbar_ready must be high while a stored packet is open, and while the buffer surely has
@@ -2272,6 +2325,7 @@ package ro_ref_pkg;
         ro_ref_sched sched = branches[b];
         ro_ref_packet choice;
         ro_ref_packet ending = charged;
+        int joined = (packet != null && sched.activated) ? sched.list_of(packet.flow) : -1;
         bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
 
         if (sched.skip_end) begin
@@ -2318,6 +2372,7 @@ package ro_ref_pkg;
         // new round and selection
         sched.new_round();
         choice = sched.select(cycle);
+        if (b == 0) judge_arrival(sched, packet, charged, joined, choice, cycle);
         if (choice != null && b == 0)
           note(2, $sformatf(
                "select at %0d: %s, RC=%0d lists:%s",
@@ -2333,6 +2388,23 @@ package ro_ref_pkg;
       check_held_reads(cycle);
 
       if (branches.size() > 1 && cycle % 64 == 0) merge_branches();
+    endfunction
+
+    // An arrival is decisive when one cycle either way would change the order: it is selected in
+    // its own cycle ahead of a waiting flow, or it joins a list in the cycle of a requeue into that
+    // list or the cycle after one.
+    function void judge_arrival(ro_ref_sched sched, ro_ref_packet packet, ro_ref_packet charged,
+                                int joined, ro_ref_packet choice, int cycle);
+      bit decisive = 0;
+      int requeue_list = -1;
+      if (charged != null && sched.requeued) requeue_list = sched.list_of(charged.flow);
+      if (packet != null && packet.tail_case >= 0) begin
+        if (choice == packet && sched.queued_flows() != 0) decisive = 1;
+        if (joined >= 0 && (joined == requeue_list || last_requeue[joined] == cycle - 1))
+          decisive = 1;
+        if (decisive) tail_case_decisive[packet.tail_case]++;
+      end
+      if (requeue_list >= 0) last_requeue[requeue_list] = cycle;
     endfunction
 
     function bit hold_at(int cycle);
@@ -2890,6 +2962,16 @@ package ro_ref_pkg;
       return delayed_flows.num();
     endfunction
 
+    // heads placed next to a tail transfer with xbar_ready low, and those among them whose arrival
+    // one cycle either way would change the order
+    function int heads_at_tail_case(int kind);
+      return tail_case_heads[kind];
+    endfunction
+
+    function int decisive_at_tail_case(int kind);
+      return tail_case_decisive[kind];
+    endfunction
+
     function int latency_max();
       return latency_worst;
     endfunction
@@ -2934,6 +3016,11 @@ package ro_ref_pkg;
                counter_compares, counter_skips, warnings);
       $display("ro_ref_model: %0d cycles with a held write, %0d heads delayed by them", held_writes,
                delayed_heads);
+      $display(
+          "ro_ref_model: heads next to a tail, before/same/after: %0d/%0d/%0d, %0d/%0d/%0d decisive",
+          tail_case_heads[TAIL_CASE_BEFORE], tail_case_heads[TAIL_CASE_SAME],
+          tail_case_heads[TAIL_CASE_AFTER], tail_case_decisive[TAIL_CASE_BEFORE],
+          tail_case_decisive[TAIL_CASE_SAME], tail_case_decisive[TAIL_CASE_AFTER]);
       $display(
           "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
           poison_ends, ecc_ends, stall_ends, held_checks);

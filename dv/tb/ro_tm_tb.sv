@@ -54,6 +54,10 @@ module ro_tm_tb;
   // credits come back in a random 30 % of the cycles, so the reads leave gaps for held writes
   localparam int HeldWriteCreditHold = 70;
   localparam int HeldWriteHeads = 8;
+  // a proof-size round is short and seldom gives a decisive arrival
+  localparam int HeldTailRounds = (BUF_FLITS > 64) ? 16 : 200;
+  localparam int HeldTailDecisive = 4;
+  localparam int HeldTailLongest = (MAX_PKT_LEN > 4) ? 2 : MAX_PKT_LEN;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -3074,6 +3078,65 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  function automatic bit tail_cases_seen();
+    return model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME) >= HeldTailDecisive;
+  endfunction
+
+  // As in held_write, the short flow's 1-flit packets gather in one bank and the long flow's
+  // packets fill the other three behind the held link. The other flows then send 1-flit and short
+  // packets back to back while the short flow is read from its bank. At full size their writes
+  // are held behind those reads. They are fresh, so their heads join the current list, often in
+  // the cycle in which a flow read before them is charged and requeued there, and an arrival one
+  // cycle off changes the link order.
+  task automatic test_held_tail();
+    int others = (NUM_FLOWS < 8) ? NUM_FLOWS - 2 : 6;
+    int held;
+    reg_write(RegScrubInterval, 0);
+    set_quantum(HeldWriteShortFlow, QUANTUM_MAX);
+    for (int f = 1; f < 2 + others; f++) set_quantum(f, QUANTUM_MIN);
+    rx_credit_delay = 1;
+    xbar_gap_percent = 0;
+    for (int round = 0; round < HeldTailRounds && !tail_cases_seen(); round++) begin
+      rx_hold = 1'b1;
+      send(HeldWriteLongFlow, LINK_CREDITS);
+      while (expect_outstanding != 0 || link_open) @(posedge clk);
+
+      held = 0;
+      while (held < 20) begin
+        if (xbar_pending.size() < 2) begin
+          send(HeldWriteShortFlow, 1);
+          send(HeldWriteLongFlow, max_length(3));
+        end
+        @(posedge clk);
+        held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
+      end
+      for (int i = 0; i < BANK_DEPTH; i++) begin
+        if (chance(10)) send(HeldWriteShortFlow, 1);
+        send(2 + i % others, random_range(1, HeldTailLongest));
+      end
+      while (!crossbar_idle()) begin
+        rx_hold = chance(HeldWriteCreditHold);
+        @(posedge clk);
+      end
+      rx_hold = 1'b0;
+      wait_drain();
+    end
+    $display("MEASURE held_tail heads before/same/after a tail: %0d/%0d/%0d, decisive %0d/%0d/%0d",
+             model.heads_at_tail_case(ro_ref_pkg::TAIL_CASE_BEFORE),
+             model.heads_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME),
+             model.heads_at_tail_case(ro_ref_pkg::TAIL_CASE_AFTER),
+             model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_BEFORE),
+             model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME),
+             model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_AFTER));
+    $display("MEASURE held_tail %0d heads of %0d flows behind held writes",
+             model.heads_behind_held_writes(), model.flows_behind_held_writes());
+    if (!tail_cases_seen())
+      tb_error($sformatf("%0d decisive arrivals right after a tail, %0d wanted",
+                         model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME),
+                         HeldTailDecisive));
+    check_counters();
+  endtask
+
   task automatic test_ecc_single();
     int flows = (NUM_FLOWS < 16) ? NUM_FLOWS : 16;
     int packets = (NUM_FLOWS < 16) ? 4000 : 500;
@@ -4451,6 +4514,10 @@ module ro_tm_tb;
       "held_write": begin
         cycle_limit = 200_000;
         test_held_write();
+      end
+      "held_tail": begin
+        cycle_limit = 400_000;
+        test_held_tail();
       end
       "ecc_single": begin
         cycle_limit = 300_000;
