@@ -1200,6 +1200,10 @@ package ro_ref_pkg;
       ro_ref_packet kept[$];
       if (held) held_writes++;
 
+      // a packet of one or two flits has not yet arrived when its tail was transferred last cycle
+      if (low_after_tail && last_tail_packet != null && last_tail_packet.arrival_cycle >= now)
+        mark_tail_case(last_tail_packet, TAIL_CASE_SAME);
+
       // the tail's own write held in the cycle after its transfer, behind a head sent right after
       if (held && last_tail == now - 2 && last_tail_packet != null) begin
         foreach (placing[k]) begin
@@ -1223,8 +1227,6 @@ package ro_ref_pkg;
         packet.placed = 1;
         if (packet.arrival_cycle > packet.head_cycle + 2 && tail_now && packet == open_packet)
           mark_tail_case(packet, TAIL_CASE_BEFORE);
-        if (low_after_tail && packet.head_cycle == now - 1)
-          mark_tail_case(packet, TAIL_CASE_SAME);
         if (packet.arrival_cycle > packet.head_cycle + 2) begin
           delayed_heads++;
           delayed_flows[packet.flow] = 1;

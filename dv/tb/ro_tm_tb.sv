@@ -58,6 +58,8 @@ module ro_tm_tb;
   localparam int HeldTailRounds = (BUF_FLITS > 64) ? 16 : 200;
   localparam int HeldTailDecisive = 4;
   localparam int HeldTailLongest = (MAX_PKT_LEN > 4) ? 2 : MAX_PKT_LEN;
+  localparam bit HeldTailSameOnly = BUF_FLITS <= 64;
+  localparam int HeldTailCreditHold = 80;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -3078,22 +3080,30 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // at the proof size no write is held, so only lows after a tail for lack of room are seen
   function automatic bit tail_cases_seen();
-    return model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME) >= HeldTailDecisive;
+    for (int kind = 0; kind < ro_ref_pkg::TAIL_CASES; kind++) begin
+      if (HeldTailSameOnly && kind != ro_ref_pkg::TAIL_CASE_SAME) continue;
+      if (model.decisive_at_tail_case(kind) < HeldTailDecisive) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // As in held_write, the short flow's 1-flit packets gather in one bank and the long flow's
-  // packets fill the other three behind the held link. The other flows then send 1-flit and short
-  // packets back to back while the short flow is read from its bank. At full size their writes
-  // are held behind those reads. They are fresh, so their heads join the current list, often in
-  // the cycle in which a flow read before them is charged and requeued there, and an arrival one
-  // cycle off changes the link order.
+  // packets fill the other three behind the held link. Six other flows then send 1-flit and
+  // 2-flit packets back to back while the short flow is read from its bank, and at full size
+  // their writes are held behind those reads. Between them come single packets of further flows,
+  // each fresh, so that its head joins the current list, often in or right after the cycle in
+  // which the short flow is charged and requeued there. An arrival one cycle off then changes
+  // the link order.
   task automatic test_held_tail();
     int others = (NUM_FLOWS < 8) ? NUM_FLOWS - 2 : 6;
+    int singles = NUM_FLOWS - 2 - others;
+    int next_single = 0;
     int held;
     reg_write(RegScrubInterval, 0);
     set_quantum(HeldWriteShortFlow, QUANTUM_MAX);
-    for (int f = 1; f < 2 + others; f++) set_quantum(f, QUANTUM_MIN);
+    for (int f = 1; f < NUM_FLOWS; f++) set_quantum(f, QUANTUM_MIN);
     rx_credit_delay = 1;
     xbar_gap_percent = 0;
     for (int round = 0; round < HeldTailRounds && !tail_cases_seen(); round++) begin
@@ -3113,9 +3123,13 @@ module ro_tm_tb;
       for (int i = 0; i < BANK_DEPTH; i++) begin
         if (chance(10)) send(HeldWriteShortFlow, 1);
         send(2 + i % others, random_range(1, HeldTailLongest));
+        if (singles > 0 && chance(60)) begin
+          send(2 + others + next_single, random_range(1, HeldTailLongest));
+          next_single = (next_single + 1) % singles;
+        end
       end
       while (!crossbar_idle()) begin
-        rx_hold = chance(HeldWriteCreditHold);
+        rx_hold = chance(HeldTailCreditHold);
         @(posedge clk);
       end
       rx_hold = 1'b0;
@@ -3131,8 +3145,10 @@ module ro_tm_tb;
     $display("MEASURE held_tail %0d heads of %0d flows behind held writes",
              model.heads_behind_held_writes(), model.flows_behind_held_writes());
     if (!tail_cases_seen())
-      tb_error($sformatf("%0d decisive arrivals right after a tail, %0d wanted",
+      tb_error($sformatf("decisive arrivals before/same/after a tail: %0d/%0d/%0d, %0d wanted",
+                         model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_BEFORE),
                          model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_SAME),
+                         model.decisive_at_tail_case(ro_ref_pkg::TAIL_CASE_AFTER),
                          HeldTailDecisive));
     check_counters();
   endtask
