@@ -54,11 +54,11 @@ module ro_tm_tb;
   // credits come back in a random 30 % of the cycles, so the reads leave gaps for held writes
   localparam int HeldWriteCreditHold = 70;
   localparam int HeldWriteHeads = 8;
-  // a proof-size round is short and seldom gives a decisive arrival
-  localparam int HeldTailRounds = (BUF_FLITS > 64) ? 16 : 200;
+  // a proof-size round is short and seldom gives a decisive arrival, so all of them run
+  localparam bit HeldTailSmall = BUF_FLITS <= 64;
+  localparam int HeldTailRounds = HeldTailSmall ? 200 : 16;
   localparam int HeldTailDecisive = 4;
-  localparam int HeldTailLongest = (MAX_PKT_LEN > 4) ? 2 : MAX_PKT_LEN;
-  localparam bit HeldTailSameOnly = BUF_FLITS <= 64;
+  localparam int HeldTailLongest = HeldTailSmall ? MAX_PKT_LEN : 2;
   localparam int HeldTailCreditHold = 80;
   // single-bit faults are placed while at least this many flits are stored
   localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
@@ -3083,7 +3083,7 @@ module ro_tm_tb;
   // at the proof size no write is held, so only lows after a tail for lack of room are seen
   function automatic bit tail_cases_seen();
     for (int kind = 0; kind < ro_ref_pkg::TAIL_CASES; kind++) begin
-      if (HeldTailSameOnly && kind != ro_ref_pkg::TAIL_CASE_SAME) continue;
+      if (HeldTailSmall && kind != ro_ref_pkg::TAIL_CASE_SAME) continue;
       if (model.decisive_at_tail_case(kind) < HeldTailDecisive) return 1'b0;
     end
     return 1'b1;
@@ -3106,7 +3106,8 @@ module ro_tm_tb;
     for (int f = 1; f < NUM_FLOWS; f++) set_quantum(f, QUANTUM_MIN);
     rx_credit_delay = 1;
     xbar_gap_percent = 0;
-    for (int round = 0; round < HeldTailRounds && !tail_cases_seen(); round++) begin
+    for (int round = 0; round < HeldTailRounds; round++) begin
+      if (!HeldTailSmall && tail_cases_seen()) break;
       rx_hold = 1'b1;
       send(HeldWriteLongFlow, LINK_CREDITS);
       while (expect_outstanding != 0 || link_open) @(posedge clk);
