@@ -237,9 +237,19 @@ Tests
        another until heads are refused, with every other flow's EC rounds ahead. The first flow is
        then read alone while the other flows send short packets and credits return in 30 % of the
        cycles. At least 8 heads of at least 2 flows must arrive behind held writes, and the model
-       checks the order of every arrival. Full size only: at the proof size a head needs as many
-       free entries as one bank holds, and this stimulus holds no write back there
+       checks the order of every arrival. Full size only, see "Held writes at the proof size"
      - passes (8 to 11 heads of 3 to 6 flows in both simulators)
+   * - ``held_tail``
+     - the fill of ``held_write`` with credits returned in 20 % of the cycles, then six flows send
+       1-flit and 2-flit packets back to back (up to ``MAX_PKT_LEN`` flits at the proof size),
+       mixed with single packets of the remaining flows, which are fresh and join the current
+       list. The model sorts the heads placed next to a tail with ``xbar_ready`` low into the three
+       cases of "Reference model" in the verification document and counts the decisive ones. At
+       full size at least 4 decisive arrivals of each case are needed within 16 rounds. At the
+       proof size all 200 rounds run and at least 4 decisive arrivals of the second case are needed
+     - fails at full size, known issue: the design places heads of the second case one or more
+       cycles later than the specification, while the same port pattern also occurs without the
+       delay. Passes at the proof size (10 and 5 decisive arrivals at seeds 1 and 2)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
@@ -322,6 +332,22 @@ Tests
      - the same after a packet of a whole quantum, so that EC is one round ahead of RC: the flow
        keeps its EC and list and is served in that later round with C = phi
      - passes
+
+Held writes at the proof size
+-----------------------------
+
+At the proof size a head needs ``MAX_PKT_LEN`` = 4 free entries, as many as one bank holds. A
+write is held back only while every free entry is in the bank being read, and that bank then has
+at most 3 free entries, because one of its entries is being read. A write can therefore be held
+only inside a packet of two or more flits, in the few cycles in which the reads of one bank have
+freed its other entries while the rest of the buffer is full. The flow read from that bank runs
+out of packets at the same time, since its packets fill that bank, and the scheduler then turns
+to the flows that fill the other banks and frees entries there. The stimulus of ``held_write``
+and ``held_tail`` holds no write at the proof size (``held_tail`` at the proof size reports 0
+heads behind held writes), and variants with other packet lengths and credit rates that were
+tried held a write too seldom for a check. ``held_write`` therefore runs at full size only, and
+the proof-size runs of ``held_tail`` check the arrivals after a tail that follow a low
+``xbar_ready`` for lack of room.
 
 Measured results
 ----------------

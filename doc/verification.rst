@@ -20,8 +20,17 @@ cycle is a held write of the head or of a flit ahead of it. The arrival is fixed
 before it takes effect, in time for the scheduler, which runs three cycles behind the ports. A
 write held back in the cycle in which the tail of its packet is transferred shows as
 ``xbar_ready`` low with no packet open. The specification does not count such a cycle and
-neither does the model, but the ``held_write`` runs give the same result with either rule, so
-this case is not checked.
+neither does the model.
+
+The model sorts every head placed next to a tail transfer with ``xbar_ready`` low into three
+cases: low before the tail of its own packet, low in the cycle after the tail of its packet of one
+or two flits, and low after the next head, when the tail's own write is held. It also counts the
+decisive arrivals among them, those for which one cycle either way would change the link order.
+Such an arrival is selected in its own cycle while another flow waits, or joins a list in the
+cycle of a requeue into that list or in the cycle after one. The ``held_tail`` test asks for
+decisive arrivals of each case. At the proof size a low ``xbar_ready`` after a tail always
+coincides with fewer than ``MAX_PKT_LEN`` free entries, because a held write leaves at most
+``BANK_DEPTH`` - 1 entries free, so there the second case cannot be told from a lack of room.
 
 The scheduler is EBRR as the specification states it, with the four steps of a scheduler cycle
 applied in order. The new-round step leaves RC unchanged while a packet is in service, as
