@@ -249,7 +249,7 @@ Tests
        proof size all 200 rounds run and at least 4 decisive arrivals of the second case are needed
      - fails at full size, known issue: the design places heads of the second case one or more
        cycles later than the specification, while the same port pattern also occurs without the
-       delay. Passes at the proof size (10 and 5 decisive arrivals at seeds 1 and 2)
+       delay. Passes at the proof size (``make test``, 10 and 5 decisive arrivals at seeds 1 and 2)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
