@@ -391,6 +391,12 @@ back. A held write shows at the port as ``xbar_ready`` low while a packet is ope
 cycle after a missing tail. The cycles counted for the head are those after t and before its
 arrival, so it arrives in the first cycle a for which a - t - 2 of the cycles t+1 to a-1 show a
 held write.
+After a tail transferred in cycle u, a write can also be held back in the cycles from u+1 on in
+which ``xbar_ready`` stays low with no packet open. The port does not show which of these cycles
+hold a write, because ``xbar_ready`` is then low also for lack of room. Each of them can delay by
+one cycle every head that may not have arrived by cycle u, up to ``BANK_DEPTH`` cycles in all, and
+the run ends at the cycle after a missing tail. Such a head arrives in the cycle that the rule
+above gives or in any later cycle within that delay.
 The scheduler selects a new packet in a cycle s when the buffer's read engine has no packet, or
 when it reads the tail of its packet in s. The tail of a packet is read 3 cycles before the tail
 leaves on the link, so a model can place every scheduler cycle from the link stream. In every
