@@ -14,7 +14,7 @@ package ro_ref_pkg;
   localparam int RESET_HOLD = 2;
   localparam int QUIET_CYCLES = 8;
   localparam int EVENT_WINDOW = 8;
-  localparam int MAX_BRANCHES = 8;
+  localparam int MAX_BRANCHES = 64;
   localparam int MAX_PRINTED_ERRORS = 200;
   localparam int REPLAY_START_LIMIT = 6;
   localparam int ACK_TAKE_LAG = 2;
@@ -217,6 +217,8 @@ package ro_ref_pkg;
     bit added_end;
     int last_link_cycle;
     int tail_case;
+    int window;
+    bit window_tested;
     ref_flit_t flits[$];
 
     function new(int packet_id, int packet_flow, int transfer_cycle);
@@ -236,6 +238,18 @@ package ro_ref_pkg;
       this.added_end = 0;
       this.last_link_cycle = NEVER;
       this.tail_case = -1;
+      this.window = 0;
+      this.window_tested = 0;
+    endfunction
+
+    function int latest_arrival();
+      return arrival_cycle + window;
+    endfunction
+
+    function string placement();
+      string text = $sformatf("head at %0d, arrival at %0d", head_cycle, arrival_cycle);
+      if (window != 0) text = {text, $sformatf(" to %0d", latest_arrival())};
+      return tail_case < 0 ? text : {text, $sformatf(", tail case %0d", tail_case)};
     endfunction
 
     // flits expected on the link, up to a poisoned flit
@@ -255,8 +269,9 @@ package ro_ref_pkg;
     endfunction
   endclass
 
-  // One EBRR state. Several are kept side by side while an order-free quantum write
-  // leaves two outcomes open, and the link stream decides between them.
+  // One EBRR state. Several are kept side by side while an order-free quantum write, a
+  // double-bit end or an arrival in a window after a tail leaves more than one outcome open, and
+  // the link stream decides between them.
   class ro_ref_sched;
     int round;
     int credit[NUM_FLOWS];
@@ -280,6 +295,15 @@ package ro_ref_pkg;
     bit skip_end;
     bit activated;
     bit requeued;
+
+    // arrivals that a window after a tail still holds back, oldest first
+    ro_ref_packet due[$];
+    ro_ref_packet arriving;
+
+    // arrival cycle in the window, and the decisive arrivals, by packet
+    int late[int];
+    bit decisive[int];
+    int last_requeue[NUM_LISTS];
 
     function new();
       hold_round = 1;
@@ -308,6 +332,11 @@ package ro_ref_pkg;
       last_release = NEVER;
       activated = 0;
       requeued = 0;
+      due.delete();
+      arriving = null;
+      late.delete();
+      decisive.delete();
+      foreach (last_requeue[k]) last_requeue[k] = NEVER;
     endfunction
 
     function ro_ref_sched copy();
@@ -329,12 +358,18 @@ package ro_ref_pkg;
       other.release_due = release_due;
       other.last_release = last_release;
       other.late_end = late_end;
+      other.due = due;
+      other.late = late;
+      other.decisive = decisive;
+      other.last_requeue = last_requeue;
       return other;
     endfunction
 
     function bit same_as(ro_ref_sched other);
       if (round != other.round || active != other.active) return 0;
-      if (selected.size() != other.selected.size()) return 0;
+      if (selected.size() != other.selected.size() || due.size() != other.due.size()) return 0;
+      foreach (selected[k]) if (selected[k] != other.selected[k]) return 0;
+      foreach (due[k]) if (due[k] != other.due[k]) return 0;
       if (late_end.num() != 0 || other.late_end.num() != 0) return 0;
       if (held_since != other.held_since || release_due != other.release_due) return 0;
       for (int k = 0; k < NUM_LISTS; k++) begin
@@ -343,6 +378,7 @@ package ro_ref_pkg;
       end
       for (int f = 0; f < NUM_FLOWS; f++) begin
         if (state[f] != other.state[f] || stale[f] != other.stale[f]) return 0;
+        if (backlog[f].size() != other.backlog[f].size()) return 0;
         if (state[f] == FLOW_IDLE && backlog[f].size() == 0 && stale[f]) continue;
         if (credit[f] != other.credit[f] || phi[f] != other.phi[f]) return 0;
         if (eligible[f] != other.eligible[f]) return 0;
@@ -594,7 +630,14 @@ package ro_ref_pkg;
     ro_ref_packet last_tail_packet;
     int tail_case_heads[TAIL_CASES];
     int tail_case_decisive[TAIL_CASES];
-    int last_requeue[NUM_LISTS];
+    int tail_transfer;
+    ro_ref_packet recent_heads[$];
+    ro_ref_packet window_heads[$];
+    ro_ref_packet window_packets[int];
+    int window_total;
+    int window_widest;
+    int late_counts[int];
+    int branch_peak;
     ro_ref_packet pending_nospace[$];
     int nospace_used[$];
     int stored_total;
@@ -768,7 +811,10 @@ package ro_ref_pkg;
         tail_case_heads[k] = 0;
         tail_case_decisive[k] = 0;
       end
-      foreach (last_requeue[k]) last_requeue[k] = NEVER;
+      tail_transfer = NEVER;
+      window_total = 0;
+      window_widest = 0;
+      branch_peak = 1;
       branch_splits = 0;
       latency_worst = -1;
       latency_samples = 0;
@@ -851,6 +897,9 @@ package ro_ref_pkg;
       cap_flows.delete();
       arrivals.delete();
       placing.delete();
+      recent_heads.delete();
+      window_heads.delete();
+      window_packets.delete();
       pending_nospace.delete();
       nospace_used.delete();
       stored_total = 0;
@@ -1059,6 +1108,7 @@ package ro_ref_pkg;
       stored.ends = 0;
       stored.xfer_cycle = now;
       last_transfer = now;
+      if (flit.tail) tail_transfer = now;
 
       if (flit.head) begin
         headless_run = 0;
@@ -1100,6 +1150,7 @@ package ro_ref_pkg;
 
         open_packet = new(next_id++, flow, now);
         placing.push_back(open_packet);
+        recent_heads.push_back(open_packet);
         if (added_tail) begin
           open_packet.uncertain = 1;
           pending_nospace.push_back(open_packet);
@@ -1191,7 +1242,8 @@ package ro_ref_pkg;
 
     // A head reaches the scheduler 2 cycles after its transfer, one cycle later for every cycle
     // with a held write before that. xbar_ready low while a packet is open shows a held write,
-    // except in the cycle after a missing tail, where the added flit is written.
+    // except in the cycle after a missing tail, where the added flit is written. A run of lows
+    // after a tail leaves a window of later cycles, which the scheduler splits on.
     function void place_arrivals(tm_sample_t s);
       bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
       bit low_after_tail = !s.xbar_ready && open_packet == null && last_tail == now - 1 &&
@@ -1199,6 +1251,33 @@ package ro_ref_pkg;
       bit tail_now = s.xbar_valid && s.xbar_ready && s.xbar_flit.tail && !s.xbar_flit.head;
       ro_ref_packet kept[$];
       if (held) held_writes++;
+
+      // heads that may not be at the scheduler when a tail was transferred last cycle
+      while (recent_heads.size() != 0 && recent_heads[0].placed &&
+             recent_heads[0].latest_arrival() < now - 1)
+      void'(recent_heads.pop_front());
+      if (tail_transfer == now - 1) begin
+        window_heads.delete();
+        foreach (recent_heads[k])
+        if (!recent_heads[k].placed || recent_heads[k].latest_arrival() >= now)
+          window_heads.push_back(recent_heads[k]);
+      end
+
+      // Each low with no packet open in the run after that tail may hide a held write of those
+      // heads, so each can arrive one cycle later per low, up to BANK_DEPTH in all.
+      if (window_heads.size() != 0) begin
+        if (!s.xbar_ready && open_packet == null && now != repair_cycle + 1) begin
+          foreach (window_heads[k]) begin
+            ro_ref_packet packet = window_heads[k];
+            if (packet.window < BANK_DEPTH) packet.window++;
+            if (packet.window == 1) window_total++;
+            if (packet.window > window_widest) window_widest = packet.window;
+            window_packets[packet.id] = packet;
+          end
+        end else begin
+          window_heads.delete();
+        end
+      end
 
       // a packet of one or two flits has not yet arrived when its tail was transferred last cycle
       if (low_after_tail && last_tail_packet != null && last_tail_packet.arrival_cycle >= now)
@@ -1837,6 +1916,7 @@ package ro_ref_pkg;
                kept.size(),
                branches.size()
                ));
+        note_late_tested(kept);
         branches = kept;
         packet = branches[0].selected[0];
         selected_at = branches[0].select_cycle[0];
@@ -1853,10 +1933,11 @@ package ro_ref_pkg;
       end else begin
         if (first.selected.size() != 0)
           fail($sformatf(
-               "scheduling: seen flow %0d, expected flow %0d (selected at %0d); RC=%0d lists:%s; %s; %s",
+               "scheduling: seen flow %0d, expected flow %0d (selected at %0d, %s); RC=%0d lists:%s; %s; %s",
                flow,
                first.selected[0].flow,
                first.select_cycle[0],
+               first.selected[0].placement(),
                first.round,
                first.show_lists(),
                first.show_flow(
@@ -1883,6 +1964,7 @@ package ro_ref_pkg;
       if (packet == null) return null;
       packet.started = 1;
       packet.link_head_cycle = now;
+      settle_arrival(packet);
       if (packet.timed && last_replay_activity >= packet.head_cycle - TAIL_READ_LEAD) begin
         packet.timed = 0;
         note(1, $sformatf("%s waited for a replay, latency not checked", packet.describe()));
@@ -2274,6 +2356,8 @@ package ro_ref_pkg;
       int other_quantum;
       end_kind_e kind = END_CHARGE;
       bit hold = hold_at(cycle);
+      bit windowed = 0;
+      int count;
 
       if (arrivals.exists(cycle)) begin
         packet = arrivals[cycle];
@@ -2289,45 +2373,73 @@ package ro_ref_pkg;
 
       if (packet != null && credit_faults.exists(packet.flow)) take_credit_fault(packet.flow);
 
+      // arrival, held back by one more cycle in a second state while its window lasts
+      foreach (branches[b]) begin
+        branches[b].activated = 0;
+        branches[b].requeued  = 0;
+        branches[b].arriving  = null;
+      end
+      count = branches.size();
+      for (int b = 0; b < count; b++) begin
+        ro_ref_sched sched = branches[b];
+        ro_ref_packet next;
+        if (packet != null) sched.due.push_back(packet);
+        while (sched.due.size() != 0 && sched.due[0].started) void'(sched.due.pop_front());
+        if (sched.due.size() == 0) continue;
+        next = sched.due[0];
+        if (next.window != 0) windowed = 1;
+        if (cycle < next.latest_arrival()) begin
+          ro_ref_sched later = sched.copy();
+          later.origin = $sformatf("flow %0d after %0d", next.flow, cycle);
+          branches.push_back(later);
+          branch_splits++;
+        end
+        sched.arriving = sched.due.pop_front();
+        if (next.window != 0) sched.late[next.id] = cycle - next.arrival_cycle;
+        if (sched.due.size() != 0 && cycle >= sched.due[0].latest_arrival())
+          fail($sformatf("%s and %s both due at the scheduler at %0d", next.describe(),
+                         sched.due[0].describe(), cycle));
+      end
+
       foreach (branches[b]) begin
         ro_ref_sched sched = branches[b];
-        sched.activated = 0;
-        sched.requeued  = 0;
+        ro_ref_packet arriving = sched.arriving;
 
-        // arrival, with a second state when an order-free quantum write differs
-        if (packet != null) begin
-          quantum_options(packet.flow, cycle, seen_quantum, other_quantum);
-          if (other_quantum != seen_quantum && sched.state[packet.flow] == FLOW_IDLE) begin
+        // a second state when an order-free quantum write differs
+        if (arriving != null) begin
+          quantum_options(arriving.flow, cycle, seen_quantum, other_quantum);
+          if (other_quantum != seen_quantum && sched.state[arriving.flow] == FLOW_IDLE) begin
             ro_ref_sched twin = sched.copy();
             twin.origin =
-                $sformatf("quantum %0d of flow %0d at %0d", other_quantum, packet.flow, cycle);
-            twin.arrive(packet, other_quantum);
+                $sformatf("quantum %0d of flow %0d at %0d", other_quantum, arriving.flow, cycle);
+            twin.arriving = arriving;
+            twin.arrive(arriving, other_quantum);
             added.push_back(twin);
             branch_splits++;
           end
-          sched.arrive(packet, seen_quantum);
+          sched.arrive(arriving, seen_quantum);
         end
 
         // an end that the link leaves open between two outcomes
         if (charged != null && kind == END_FRESH_NOW_OR_NEXT) begin
           ro_ref_sched twin = sched.copy();
           twin.origin = $sformatf("double-bit end of flow %0d at %0d", charged.flow, cycle + 1);
+          twin.arriving = arriving;
+          twin.activated = sched.activated;
           twin.late_end[cycle+1] = charged;
           twin.skip_end = 1;
           added.push_back(twin);
           branch_splits++;
         end
       end
-      foreach (added[b]) begin
-        if (branches.size() < MAX_BRANCHES) branches.push_back(added[b]);
-        else note(0, "warning: too many open scheduler states, one is dropped");
-      end
+      foreach (added[b]) branches.push_back(added[b]);
 
       foreach (branches[b]) begin
         ro_ref_sched sched = branches[b];
         ro_ref_packet choice;
         ro_ref_packet ending = charged;
-        int joined = (packet != null && sched.activated) ? sched.list_of(packet.flow) : -1;
+        int joined = (sched.arriving != null && sched.activated) ?
+            sched.list_of(sched.arriving.flow) : -1;
         bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
 
         if (sched.skip_end) begin
@@ -2374,7 +2486,7 @@ package ro_ref_pkg;
         // new round and selection
         sched.new_round();
         choice = sched.select(cycle);
-        if (b == 0) judge_arrival(sched, packet, charged, joined, choice, cycle);
+        judge_arrival(sched, sched.arriving, charged, joined, choice, cycle);
         if (choice != null && b == 0)
           note(2, $sformatf(
                "select at %0d: %s, RC=%0d lists:%s",
@@ -2389,7 +2501,13 @@ package ro_ref_pkg;
       void'(release_writes.pop_front());
       check_held_reads(cycle);
 
-      if (branches.size() > 1 && cycle % 64 == 0) merge_branches();
+      if (branches.size() > 1 && (windowed || cycle % 64 == 0)) merge_branches();
+      if (branches.size() > branch_peak) branch_peak = branches.size();
+      if (branches.size() > MAX_BRANCHES) begin
+        fail($sformatf("%0d scheduler states open at %0d, more than %0d", branches.size(), cycle,
+                       MAX_BRANCHES));
+        branches = branches[0:MAX_BRANCHES-1];
+      end
     endfunction
 
     // An arrival is decisive when one cycle either way would change the order: it is selected in
@@ -2402,11 +2520,11 @@ package ro_ref_pkg;
       if (charged != null && sched.requeued) requeue_list = sched.list_of(charged.flow);
       if (packet != null && packet.tail_case >= 0) begin
         if (choice == packet && sched.queued_flows() != 0) decisive = 1;
-        if (joined >= 0 && (joined == requeue_list || last_requeue[joined] == cycle - 1))
+        if (joined >= 0 && (joined == requeue_list || sched.last_requeue[joined] == cycle - 1))
           decisive = 1;
-        if (decisive) tail_case_decisive[packet.tail_case]++;
+        if (decisive) sched.decisive[packet.id] = 1;
       end
-      if (requeue_list >= 0) last_requeue[requeue_list] = cycle;
+      if (requeue_list >= 0) sched.last_requeue[requeue_list] = cycle;
     endfunction
 
     function bit hold_at(int cycle);
@@ -2428,6 +2546,41 @@ package ro_ref_pkg;
           fail($sformatf(
                "QUARANTINE_FLOW read at %0d: %h, expected %h", read.cycle, read.value, expected));
       end
+    endfunction
+
+    // a window's arrival cycle is tested when the link drops a state that placed it elsewhere
+    function void note_late_tested(ro_ref_sched kept[$]);
+      int placed[int];
+      foreach (branches[b]) begin
+        bit dropped = 1;
+        foreach (kept[k]) if (kept[k] == branches[b]) dropped = 0;
+        if (!dropped) continue;
+        placed = branches[b].late;
+        foreach (placed[id]) begin
+          bit other = 1;
+          foreach (kept[k]) if (kept[k].late.exists(id) && kept[k].late[id] == placed[id]) other = 0;
+          if (other && window_packets.exists(id)) window_packets[id].window_tested = 1;
+        end
+      end
+    endfunction
+
+    // decisive arrivals and tested windows are counted once the head is on the link
+    function void settle_arrival(ro_ref_packet packet);
+      bit decisive = 1;
+      foreach (branches[b]) if (!branches[b].decisive.exists(packet.id)) decisive = 0;
+      if (packet.tail_case >= 0 && decisive) tail_case_decisive[packet.tail_case]++;
+      if (packet.window_tested && branches[0].late.exists(packet.id)) begin
+        int late = branches[0].late[packet.id];
+        if (late_counts.exists(late)) late_counts[late]++;
+        else late_counts[late] = 1;
+        note(1, $sformatf("%s reached the scheduler %0d cycles after the rule, window %0d",
+                          packet.describe(), late, packet.window));
+      end
+      foreach (branches[b]) begin
+        branches[b].decisive.delete(packet.id);
+        branches[b].late.delete(packet.id);
+      end
+      window_packets.delete(packet.id);
     endfunction
 
     function void merge_branches();
@@ -2974,6 +3127,12 @@ package ro_ref_pkg;
       return tail_case_decisive[kind];
     endfunction
 
+    function string show_late_tested();
+      string text = "";
+      foreach (late_counts[late]) text = {text, $sformatf(" %0d at +%0d", late_counts[late], late)};
+      return late_counts.num() == 0 ? " none" : text;
+    endfunction
+
     function int latency_max();
       return latency_worst;
     endfunction
@@ -3004,8 +3163,9 @@ package ro_ref_pkg;
         note(0, $sformatf("crossbar packet still open: %s", open_packet.describe()));
       $display("ro_ref_model: %0d packets accepted, %0d sent, %0d discarded, %0d lost to reset",
                accepted_packets, sent_packets, discarded_packets, lost_packets);
-      $display("ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open",
-               link_total, resets, branch_splits, branches.size());
+      $display(
+          "ro_ref_model: %0d flits sent, %0d resets, %0d scheduler splits, %0d states open, %0d at most",
+          link_total, resets, branch_splits, branches.size(), branch_peak);
       $display(
           "ro_ref_model: %0d flits replayed, %0d as stomped tails, %0d NAK replays, %0d timer replays",
           replayed_total, damaged_copies, nak_replays, timer_replays);
@@ -3023,6 +3183,8 @@ package ro_ref_pkg;
           tail_case_heads[TAIL_CASE_BEFORE], tail_case_heads[TAIL_CASE_SAME],
           tail_case_heads[TAIL_CASE_AFTER], tail_case_decisive[TAIL_CASE_BEFORE],
           tail_case_decisive[TAIL_CASE_SAME], tail_case_decisive[TAIL_CASE_AFTER]);
+      $display("ro_ref_model: %0d heads with a window after a tail, widest %0d, tested by the link:%s",
+               window_total, window_widest, show_late_tested());
       $display(
           "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
           poison_ends, ecc_ends, stall_ends, held_checks);
