@@ -247,9 +247,12 @@ Tests
        cases of "Reference model" in the verification document and counts the decisive ones. At
        full size at least 4 decisive arrivals of each case are needed within 16 rounds. At the
        proof size all 200 rounds run and at least 4 decisive arrivals of the second case are needed
-     - fails at full size, known issue: the design places heads of the second case one or more
-       cycles later than the specification, while the same port pattern also occurs without the
-       delay. Passes at the proof size (``make test``, 10 and 5 decisive arrivals at seeds 1 and 2)
+     - fails at full size, known issue: when the tail of a packet of one or two flits is followed
+       by the head of a longer packet and then by ``xbar_ready`` low while that packet is open, the
+       first packet can reach the scheduler up to one cycle later per such cycle, which the
+       specification does not allow (9 and 29 packets out of order at seeds 1 and 2). Arrivals
+       after lows with no packet open alone fall in the specification's window. Passes at the
+       proof size (``make test``, 10 and 5 decisive arrivals at seeds 1 and 2)
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
@@ -347,7 +350,8 @@ and ``held_tail`` holds no write at the proof size (``held_tail`` at the proof s
 heads behind held writes), and variants with other packet lengths and credit rates that were
 tried held a write too seldom for a check. ``held_write`` therefore runs at full size only, and
 the proof-size runs of ``held_tail`` check the arrivals after a tail that follow a low
-``xbar_ready`` for lack of room.
+``xbar_ready`` for lack of room. Those arrivals fall in the window after a tail, and the link
+tested 58 and 54 of them at seeds 1 and 2, all in the first cycle of the window (``make test``).
 
 Measured results
 ----------------

@@ -17,20 +17,28 @@ packet carries the expected link content of every flit. Its head transferred in 
 at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between t and a in which
 ``xbar_ready`` is low while a packet is open, other than the cycle after a missing tail. Each such
 cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
-before it takes effect, in time for the scheduler, which runs three cycles behind the ports. A
-write held back in the cycle in which the tail of its packet is transferred shows as
-``xbar_ready`` low with no packet open. The specification does not count such a cycle and
-neither does the model.
+before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
+
+After a tail, each cycle of the run in which ``xbar_ready`` stays low with no packet open may
+hide a held write, as the specification states. Every head that may not have arrived by the tail
+gets one more cycle of window per such cycle, up to ``BANK_DEPTH``. In each cycle of a window the
+scheduler state splits in two, one taking the arrival and one keeping it for a later cycle, and
+the link stream drops the states that disagree with it. Identical states are merged in every
+cycle with an open window. More than 64 open states fail the run. The model reports how many
+heads had a window and, for those whose arrival cycle the link tested, how many cycles after the
+earliest cycle they arrived.
 
 The model sorts every head placed next to a tail transfer with ``xbar_ready`` low into three
 cases: low before the tail of its own packet, low in the cycle after the tail of its packet of one
 or two flits, and low after the next head, when the tail's own write is held. It also counts the
 decisive arrivals among them, those for which one cycle either way would change the link order.
 Such an arrival is selected in its own cycle while another flow waits, or joins a list in the
-cycle of a requeue into that list or in the cycle after one. The ``held_tail`` test asks for
-decisive arrivals of each case. At the proof size a low ``xbar_ready`` after a tail always
-coincides with fewer than ``MAX_PKT_LEN`` free entries, because a held write leaves at most
-``BANK_DEPTH`` - 1 entries free, so there the second case cannot be told from a lack of room.
+cycle of a requeue into that list or in the cycle after one. Every scheduler state judges the
+arrival it took, and the arrival counts as decisive when its head leaves on the link and every
+state still open found it so. The ``held_tail`` test asks for decisive arrivals of each case.
+At the proof size a low ``xbar_ready`` after a tail always coincides with fewer than
+``MAX_PKT_LEN`` free entries, because a held write leaves at most ``BANK_DEPTH`` - 1 entries free,
+so there the second case cannot be told from a lack of room.
 
 The scheduler is EBRR as the specification states it, with the four steps of a scheduler cycle
 applied in order. The new-round step leaves RC unchanged while a packet is in service, as
