@@ -391,12 +391,19 @@ back. A held write shows at the port as ``xbar_ready`` low while a packet is ope
 cycle after a missing tail. The cycles counted for the head are those after t and before its
 arrival, so it arrives in the first cycle a for which a - t - 2 of the cycles t+1 to a-1 show a
 held write.
-After a tail transferred in cycle u, a write can also be held back in the cycles from u+1 on in
-which ``xbar_ready`` stays low with no packet open. The port does not show which of these cycles
-hold a write, because ``xbar_ready`` is then low also for lack of room. Each of them can delay by
-one cycle every head that may not have arrived by cycle u, up to ``BANK_DEPTH`` cycles in all, and
-the run ends at the cycle after a missing tail. Such a head arrives in the cycle that the rule
-above gives or in any later cycle within that delay.
+After a tail transferred in cycle u, a held write of a flit transferred up to u does not always
+show at the port, because ``xbar_ready`` is a register and shows a held write only while two
+writes are owed. Such a write can be held in a run of cycles after the tail. The run takes the
+cycles from u+1 on in which ``xbar_ready`` stays low with no packet open, where the port cannot
+tell a held write from a lack of room. When the first cycle after these lows (u+1 if there are
+none) transfers the head of a packet of two or more flits, the run goes on with the cycles right
+after that head in which ``xbar_ready`` stays low while that packet is open. The run ends at any other cycle and at the cycle after a
+missing tail. Each cycle of the run can delay by one cycle every head transferred up to u that may
+not have arrived by cycle u, up to ``BANK_DEPTH`` cycles for one head in all, as a write is held
+back for at most ``BANK_DEPTH`` cycles in a row. Such a head arrives in the cycle that the rule
+above gives or in any later cycle within that delay, and the ports do not show which. The heads
+transferred after u are placed by the rule above alone, so the lows while the next packet is open
+count as held writes for its head.
 The scheduler selects a new packet in a cycle s when the buffer's read engine has no packet, or
 when it reads the tail of its packet in s. The tail of a packet is read 3 cycles before the tail
 leaves on the link, so a model can place every scheduler cycle from the link stream. In every
