@@ -633,6 +633,7 @@ package ro_ref_pkg;
     int tail_transfer;
     ro_ref_packet recent_heads[$];
     ro_ref_packet window_heads[$];
+    bit window_after_head;
     ro_ref_packet window_packets[int];
     int window_total;
     int window_widest;
@@ -899,6 +900,7 @@ package ro_ref_pkg;
       placing.delete();
       recent_heads.delete();
       window_heads.delete();
+      window_after_head = 0;
       window_packets.delete();
       pending_nospace.delete();
       nospace_used.delete();
@@ -1258,15 +1260,22 @@ package ro_ref_pkg;
       void'(recent_heads.pop_front());
       if (tail_transfer == now - 1) begin
         window_heads.delete();
+        window_after_head = 0;
         foreach (recent_heads[k])
         if (!recent_heads[k].placed || recent_heads[k].latest_arrival() >= now)
           window_heads.push_back(recent_heads[k]);
       end
 
-      // Each low with no packet open in the run after that tail may hide a held write of those
-      // heads, so each can arrive one cycle later per low, up to BANK_DEPTH in all.
+      // Each low in the run after that tail may hide a held write of those heads, so each can
+      // arrive one cycle later per low, up to BANK_DEPTH in all. The run takes the lows with no
+      // packet open and, after the head of a packet of two or more flits, the lows while that
+      // packet is open, because xbar_ready shows a held write only once a second write is owed.
       if (window_heads.size() != 0) begin
-        if (!s.xbar_ready && open_packet == null && now != repair_cycle + 1) begin
+        bit low = !s.xbar_ready && now != repair_cycle + 1;
+        bit next_head = s.xbar_valid && s.xbar_ready && s.xbar_flit.head && !s.xbar_flit.tail;
+        if (!window_after_head && open_packet == null && next_head) begin
+          window_after_head = 1;
+        end else if (low && (open_packet != null) == window_after_head) begin
           foreach (window_heads[k]) begin
             ro_ref_packet packet = window_heads[k];
             if (packet.window < BANK_DEPTH) packet.window++;
