@@ -247,12 +247,10 @@ Tests
        cases of "Reference model" in the verification document and counts the decisive ones. At
        full size at least 4 decisive arrivals of each case are needed within 16 rounds. At the
        proof size all 200 rounds run and at least 4 decisive arrivals of the second case are needed
-     - fails at full size, known issue: when the tail of a packet of one or two flits is followed
-       by the head of a longer packet and then by ``xbar_ready`` low while that packet is open, the
-       first packet can reach the scheduler up to one cycle later per such cycle, which the
-       specification does not allow (9 and 29 packets out of order at seeds 1 and 2). Arrivals
-       after lows with no packet open alone fall in the specification's window. Passes at the
-       proof size (``make test``, 10 and 5 decisive arrivals at seeds 1 and 2)
+     - passes in the simulator (``make test-sim``) with 4, 112 and 32 decisive arrivals of the
+       three cases at seed 1 and 4, 156 and 43 at seed 2 at full size, and 10 and 5 of the second
+       case at the proof size. "Limits of the window after a tail" in the verification document
+       gives what the test does not catch
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
