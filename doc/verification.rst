@@ -19,14 +19,16 @@ at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between
 cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
 before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
 
-After a tail, each cycle of the run in which ``xbar_ready`` stays low with no packet open may
-hide a held write, as the specification states. Every head that may not have arrived by the tail
-gets one more cycle of window per such cycle, up to ``BANK_DEPTH``. In each cycle of a window the
-scheduler state splits in two, one taking the arrival and one keeping it for a later cycle, and
-the link stream drops the states that disagree with it. Identical states are merged in every
-cycle with an open window. More than 64 open states fail the run. The model reports how many
-heads had a window and, for those whose arrival cycle the link tested, how many cycles after the
-earliest cycle they arrived.
+After a tail, each cycle of the run that the specification defines may hide a held write. The
+run takes the cycles in which ``xbar_ready`` stays low with no packet open and, when the cycle
+after those lows transfers the head of a packet of two or more flits, the cycles right after that
+head in which ``xbar_ready`` stays low while its packet is open. Every head that may not have
+arrived by the tail gets one more cycle of window per such cycle, up to ``BANK_DEPTH``. In each
+cycle of a window the scheduler state splits in two, one taking the arrival and one keeping it for
+a later cycle, and the link stream drops the states that disagree with it. Identical states are
+merged in every cycle with an open window. More than 64 open states fail the run. The model
+reports how many heads had a window and, for those whose arrival cycle the link tested, how many
+cycles after the earliest cycle they arrived.
 
 The model sorts every head placed next to a tail transfer with ``xbar_ready`` low into three
 cases: low before the tail of its own packet, low in the cycle after the tail of its packet of one
@@ -220,6 +222,51 @@ fault can add at most two counts: one scrub report, which is not repeated until 
 written again, and one report by the read of the flit. Once a fault has been placed,
 ``ecc_uncorrectable`` may therefore exceed the ends seen by at most twice the number of faults.
 A reset clears that number, because the damaged entries are then free.
+
+Limits of the window after a tail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window after a tail applies in every test, not only in ``held_tail``. A head that reaches the
+scheduler one or more cycles late but inside its window is accepted in every test, so such a
+delay is not caught, and only an arrival outside every window is checked to the cycle. Windows
+are common and can be long. At full size ``held_tail`` gave a window to 1,055 and 1,465 heads at
+seeds 1 and 2, the widest of 43 and 69 cycles. The link order tested the arrival cycle of 245 and
+351 of them, and 85 and 144 of those arrived after the first cycle of their window, by up to 31
+and 44 cycles (``make test-sim``). No window came near ``BANK_DEPTH`` (256), so that bound is not
+tested.
+
+The rules that ``held_tail`` can tell apart were tried on scratch copies of the model, each with
+one rule shifted, at both sizes with seeds 1 and 2. The copies are not part of the project. In
+them two heads due at the scheduler in one cycle do not fail the run, so that the link order
+alone judges the shifted rule. A rule counts as caught when a run fails on the link order, and
+the figures are the order errors at seeds 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Shifted rule
+     - Full size
+     - Proof size
+   * - ``xbar_ready`` low in the cycle after any transfer counts as a held write
+     - caught (12 and 22)
+     - caught (9 and 4)
+   * - a held write is taken from the packet open one cycle earlier
+     - caught (98 and 27)
+     - not caught
+   * - every head with a window arrives in its last cycle
+     - caught (1,998 and 2,141)
+     - caught (188 and 175)
+   * - every window is one cycle shorter
+     - caught (24 and 65)
+     - not caught
+   * - ``xbar_ready`` low in the arrival cycle itself counts as a held write
+     - not caught
+     - not caught
+
+The last shifted rule fails at full size only because no decisive arrival of the first case is
+found, as the shift changes how heads are sorted into the three cases. No flit leaves out of
+order, so a head that arrives one cycle late after a low in its own arrival cycle is not caught.
 
 Measurements
 ------------
