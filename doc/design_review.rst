@@ -335,4 +335,16 @@ covers it.
      - low
      - It is found at selection and replaced by phi, and the flow keeps its EC and list.
      - ``flowtab_parity``, ``flowtab_parity_ahead``
-
+   * - A packet of one or two flits whose tail was followed at once by the head of a longer packet
+       and then by ``xbar_ready`` low while that packet was open reached the scheduler up to one
+       cycle later per low, outside the specification's window after a tail. In one case (full
+       size, seed 1) a 1-flit packet of flow 98 was transferred in cycle 3307 and the head of a
+       2-flit packet of flow 5 in 3308, with ``xbar_ready`` low from 3309 to 3323. The
+       specification placed the arrival of flow 98 in 3309, but the link order showed that it
+       reached the scheduler 14 cycles later.
+     - medium
+     - Specification and reference model, no RTL change. ``xbar_ready`` is a register and shows a
+       held write only while two writes are owed, so a write held after a tail shows only once the
+       next head is owed as well, and then as a held write of the open packet. The window after a
+       tail now goes on with the lows after the next head while its packet is open.
+     - ``held_tail``
