@@ -236,6 +236,11 @@ of that flow reads QUEUED. Every reader in the scheduler tests only for IDLE or 
 can tell the two apart, and a charge of the flow in that cycle overrides the late write. The
 checkers see the architectural state, which takes the pending write into account.
 
+The activation tests the state of the arriving flow from a register (``arrival_idle_q``). That
+state is read in s1 by the flow being written, with the state writes of the same cycle applied in
+their order, because a 512-way read by the arrival register in s2 would come before the whole
+selection.
+
 .. list-table::
    :header-rows: 1
 

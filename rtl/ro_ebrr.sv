@@ -7,6 +7,8 @@ module ro_ebrr
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_cfg_t                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        ing_sched_lookup_valid_s1,
+    input  flow_t                       ing_sched_lookup_flow_s1,
     input  logic                        ing_sched_arrival_valid_s2,
     input  arrival_t                    ing_sched_arrival_s2,
     output logic                        sched_fbuf_append_valid_s2,
@@ -135,6 +137,8 @@ module ro_ebrr
   logic charge_backlog_s2;
 
   // arrival
+  flow_state_e arrival_state_s1;
+  logic arrival_idle_q;
   logic arrival_to_service_s2;
   logic activate_s2;
   list_t activate_list_s2;
@@ -196,8 +200,7 @@ module ro_ebrr
 
   assign arrival_to_service_s2 = ing_sched_arrival_valid_s2 && service_valid_q &&
                                  ing_sched_arrival_s2.flow == service_flow_q;
-  assign activate_s2 = ing_sched_arrival_valid_s2 &&
-                       state_q[ing_sched_arrival_s2.flow] == FLOW_IDLE;
+  assign activate_s2 = ing_sched_arrival_valid_s2 && arrival_idle_q;
   assign activate_list_s2 = flowtab_ebrr_arrival_fresh_s2 ? rc_list :
                             flowtab_ebrr_arrival_ec_s2[LIST_W-1:0];
 
@@ -435,6 +438,33 @@ module ro_ebrr
       for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
         state_q[flow] <= state_d[flow];
       end
+    end
+  end
+
+  // The state of an arriving flow is looked up a cycle early from the flow in s1, with this cycle's
+  // writes compared in the order of the state update above, because a 512-way read in s2 would sit
+  // in front of the whole selection.
+  always_comb begin
+    arrival_state_s1 = state_q[ing_sched_lookup_flow_s1];
+    if (select_valid_q && select_flow_q == ing_sched_lookup_flow_s1) begin
+      arrival_state_s1 = FLOW_IN_SERVICE;
+    end
+    if (activate_s2 && ing_sched_arrival_s2.flow == ing_sched_lookup_flow_s1) begin
+      arrival_state_s1 = FLOW_QUEUED;
+    end
+    if (release_apply_s2 && release_pick_flow_q == ing_sched_lookup_flow_s1) begin
+      arrival_state_s1 = release_enqueue_s2 ? FLOW_QUEUED : FLOW_IDLE;
+    end
+    if (charge_s2 && service_flow_q == ing_sched_lookup_flow_s1) begin
+      arrival_state_s1 = charge_hold_s2 ? FLOW_QUARANTINED : requeue_s2 ? FLOW_QUEUED : FLOW_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_idle_q <= 1'b1;
+    end else if (ing_sched_lookup_valid_s1) begin
+      arrival_idle_q <= arrival_state_s1 == FLOW_IDLE;
     end
   end
 

@@ -249,6 +249,8 @@ module ro_tm
     .clk                                 (clk),
     .rst_n                               (rst_sync_n),
     .cfg                                 (csr_cfg),
+    .ing_sched_lookup_valid_s1           (ing_sched_lookup_valid_s1),
+    .ing_sched_lookup_flow_s1            (ing_sched_lookup_flow_s1),
     .ing_sched_arrival_valid_s2          (ing_sched_arrival_valid_s2),
     .ing_sched_arrival_s2                (ing_sched_arrival_s2),
     .sched_fbuf_append_valid_s2          (sched_fbuf_append_valid_s2),

@@ -4,6 +4,9 @@ module ro_ebrr_checker
     input logic                        clk,
     input logic                        rst_n,
     input flow_state_e                 state_stored_q         [NUM_FLOWS],
+    input logic                        arrival_valid,
+    input flow_t                       arrival_flow,
+    input logic                        arrival_idle_q,
     input logic                        select_valid_q,
     input flow_t                       select_flow_q,
     input logic                        service_valid_q,
@@ -112,6 +115,10 @@ module ro_ebrr_checker
 
   default disable iff (!rst_n);
 
+  // the state looked up in s1 is the stored state in s2
+  a_arrival_idle :
+  assert property (arrival_valid |-> arrival_idle_q == (state_stored_q[arrival_flow] == FLOW_IDLE));
+
   // Lemma 1 for the flow in service and for every credit written
   a_credit_in_service :
   assert property (service_valid_q && !phi_bad_s2 |-> credit_s2 <= $signed(
@@ -183,6 +190,9 @@ bind ro_ebrr ro_ebrr_checker u_ebrr_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .state_stored_q         (state_q),
+    .arrival_valid          (ing_sched_arrival_valid_s2),
+    .arrival_flow           (ing_sched_arrival_s2.flow),
+    .arrival_idle_q         (arrival_idle_q),
     .select_valid_q         (select_valid_q),
     .select_flow_q          (select_flow_q),
     .service_valid_q        (service_valid_q),

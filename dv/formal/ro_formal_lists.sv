@@ -36,7 +36,10 @@ module ro_formal_lists
     input flow_t                       next_write1_flow_q,
     input flow_t                       next_write1_data_q,
     input logic                        deferred_q,
-    input flow_t                       deferred_flow_q
+    input flow_t                       deferred_flow_q,
+    input logic                        arrival_valid_s2,
+    input flow_t                       arrival_flow_s2,
+    input logic                        arrival_idle_q
 );
 
   // architectural flow state: the selection's own write reaches the stored state a cycle late
@@ -223,6 +226,13 @@ module ro_formal_lists
     end
   end
 
+  // the state of the arriving flow, looked up in s1, is its stored state in s2
+  always_comb begin
+    if (rst_n && arrival_valid_s2) begin
+      assert (arrival_idle_q == (state_stored_q[arrival_flow_s2] == FLOW_IDLE));
+    end
+  end
+
   // a queued flow is served before the round counter passes its list, which is within q rounds
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
@@ -285,5 +295,8 @@ bind `RO_FORMAL_TARGET ro_formal_lists u_formal_lists (
     .next_write1_flow_q (u_alist.next_write1_flow_q),
     .next_write1_data_q (u_alist.next_write1_data_q),
     .deferred_q         (u_alist.deferred_q),
-    .deferred_flow_q    (u_alist.deferred_flow_q)
+    .deferred_flow_q    (u_alist.deferred_flow_q),
+    .arrival_valid_s2   (ing_sched_arrival_valid_s2),
+    .arrival_flow_s2    (ing_sched_arrival_s2.flow),
+    .arrival_idle_q     (u_ebrr.arrival_idle_q)
 );
