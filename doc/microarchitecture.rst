@@ -215,8 +215,10 @@ The read engine asks for a new packet when it has none or reads its tail in the 
 k = 1 + floor(-C/phi) is found by comparing m phi with n - C for every m below q. The multiples of
 phi are formed in the charge cycle from the table read, because a 1-flit packet of a newly
 selected flow is charged in the cycle right after its selection. The raw and the capped credit are
-both compared, and the cap picks one late. The new round is a priority encoder over the
-occupancy vector rotated by RC.
+both compared, and the cap picks one late. Because phi is not negative the compares only turn on
+as m grows, so k is the lowest m whose compare holds, and whether the re-enqueue comes before the
+first list of the other candidates is the compare just before that list. The new round is a
+priority encoder over the occupancy vector rotated by RC.
 
 The selected flow is one of three candidates: the head of the first occupied list from RC, known
 from registers, the activated flow, and the re-enqueued flow. The activation wins over the

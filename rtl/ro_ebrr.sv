@@ -163,6 +163,7 @@ module ro_ebrr
   logic [NUM_LISTS-1:0] raw_positive_s2;
   logic [NUM_LISTS-1:0] capped_positive_s2;
   logic [NUM_LISTS-1:0] charge_positive_s2;
+  logic [NUM_LISTS-1:0] charge_reach_s2;
   logic [NUM_LISTS-1:0] charge_pick_s2;
   logic requeue_s2;
   list_t requeue_list_s2;
@@ -175,9 +176,11 @@ module ro_ebrr
   logic [NUM_LISTS-1:0] activate_ahead_s2;
   logic [NUM_LISTS-1:0] requeue_ahead_s2;
   logic [NUM_LISTS-1:0] pending_ahead_s2;
+  logic pending_any_s2;
   logic service_pending_s2;
   logic [NUM_LISTS-1:0] early_ahead_s2;
   logic [NUM_LISTS-1:0] before_early_s2;
+  logic [NUM_LISTS-1:0] last_before_s2;
   logic [NUM_LISTS-1:0] round_step_s2;
   list_t select_list_s2;
   logic select_s2;
@@ -251,20 +254,16 @@ module ro_ebrr
 
   // k is the first m with C - n + m phi > 0, m = 0 meaning still eligible, held one-hot
   // FlowInit after a double-bit error takes k = 0, so the flow keeps EC = RC and its list
+  // The compare only turns on as m grows, because phi is not negative, so k <= m is the compare at
+  // m itself and k is the lowest m where that holds.
   always_comb begin
-    charge_pick_s2 = '0;
-    charge_pick_s2[NUM_LISTS-1] = 1'b1;
-    for (int m = NUM_LISTS - 2; m > 0; m--) begin
-      if (charge_positive_s2[m]) begin
-        charge_pick_s2 = '0;
-        charge_pick_s2[m] = 1'b1;
-      end
+    for (int m = 0; m < NUM_LISTS - 1; m++) begin
+      charge_reach_s2[m] = charge_positive_s2[m] || charge_init_s2;
     end
-    if (charge_positive_s2[0] || charge_init_s2) begin
-      charge_pick_s2 = '0;
-      charge_pick_s2[0] = 1'b1;
-    end
+    charge_reach_s2[NUM_LISTS-1] = 1'b1;
   end
+
+  assign charge_pick_s2 = charge_reach_s2 & ~(charge_reach_s2 << 1);
 
   for (genvar m = 0; m < NUM_LISTS; m++) begin : g_round_ahead
     assign round_ahead[m] = rc_q + round_t'(m);
@@ -311,8 +310,12 @@ module ro_ebrr
   assign pending_ahead_s2 = occupied_ahead_s2 | activate_ahead_s2 | requeue_ahead_s2 |
                            NUM_LISTS'(release_enqueue_s2);
 
+  // whether any list is pending, without waiting for k
+  assign pending_any_s2 = |alist_ebrr_occupied || activate_s2 || requeue_s2 || release_enqueue_s2;
+
   // The requeued flow is selected only on a list ahead of every list with a flow or an
-  // activation. That is found from the one-hot k against a mask known early in the cycle.
+  // activation. That is k <= e - 1 for the first such list e, the compare at e - 1 picked by a
+  // mask known early in the cycle.
   assign early_ahead_s2 = occupied_ahead_s2 | activate_ahead_s2 |
                           NUM_LISTS'(release_by_activate_s2);
 
@@ -325,7 +328,9 @@ module ro_ebrr
     end
   end
 
-  assign ebrr_alist_requeue_first_s2 = (requeue_s2 && |(charge_pick_s2 & before_early_s2)) ||
+  assign last_before_s2 = before_early_s2 & ~(before_early_s2 >> 1);
+
+  assign ebrr_alist_requeue_first_s2 = (requeue_s2 && |(charge_reach_s2 & last_before_s2)) ||
                                        (release_by_requeue_s2 && before_early_s2[0]);
 
   // a flow still in service may be charged back into the current round, so the round waits
@@ -333,7 +338,7 @@ module ro_ebrr
 
   always_comb begin
     round_step_s2 = '0;
-    if (pending_ahead_s2[0] || service_pending_s2 || pending_ahead_s2 == '0) begin
+    if (pending_ahead_s2[0] || service_pending_s2 || !pending_any_s2) begin
       round_step_s2[0] = 1'b1;
     end else begin
       for (int index = NUM_LISTS - 1; index > 0; index--) begin
@@ -361,7 +366,7 @@ module ro_ebrr
   // step 4, selection
   // With need the engine has no packet, so no flow is in service and the round step always lands
   // on a pending list when there is one.
-  assign select_s2 = fbuf_sched_need_s2 && |pending_ahead_s2;
+  assign select_s2 = fbuf_sched_need_s2 && pending_any_s2;
   assign select_flow_s2 = alist_ebrr_dequeue_flow_s2;
 
   assign sched_fbuf_pop_valid_s2 = select_s2;
