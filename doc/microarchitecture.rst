@@ -215,8 +215,10 @@ The read engine asks for a new packet when it has none or reads its tail in the 
 k = 1 + floor(-C/phi) is found by comparing m phi with n - C for every m below q. The multiples of
 phi are formed in the charge cycle from the table read, because a 1-flit packet of a newly
 selected flow is charged in the cycle right after its selection. The raw and the capped credit are
-both compared, and the cap picks one late. The new round is a priority encoder over the
-occupancy vector rotated by RC.
+both compared, and the cap picks one late. Because phi is not negative the compares only turn on
+as m grows, so k is the lowest m whose compare holds, and whether the re-enqueue comes before the
+first list of the other candidates is the compare just before that list. The new round is a
+priority encoder over the occupancy vector rotated by RC.
 
 The selected flow is one of three candidates: the head of the first occupied list from RC, known
 from registers, the activated flow, and the re-enqueued flow. The activation wins over the
@@ -235,6 +237,11 @@ cycle, because the selected flow is known too late for a 512-way decode. Until t
 of that flow reads QUEUED. Every reader in the scheduler tests only for IDLE or QUARANTINED, so none
 can tell the two apart, and a charge of the flow in that cycle overrides the late write. The
 checkers see the architectural state, which takes the pending write into account.
+
+The activation tests the state of the arriving flow from a register (``arrival_idle_q``). That
+state is read in s1 by the flow being written, with the state writes of the same cycle applied in
+their order, because a 512-way read by the arrival register in s2 would come before the whole
+selection.
 
 .. list-table::
    :header-rows: 1
