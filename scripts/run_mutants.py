@@ -79,8 +79,11 @@ def apply_mutant(folder, row):
     with open(path) as handle:
         lines = handle.read().split("\n")
     recorded = int(row["line"]) - 1
-    matches = [index for index, line in enumerate(lines)
-               if line.strip() == row["old"] and abs(index - recorded) <= SEARCH_LINES]
+    everywhere = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    matches = [index for index in everywhere if abs(index - recorded) <= SEARCH_LINES]
+    # a line that moved further is still the drawn line when its text occurs once in the file
+    if not matches and len(everywhere) == 1:
+        matches = everywhere
     if not matches:
         return False
     index = min(matches, key=lambda index: abs(index - recorded))
