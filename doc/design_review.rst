@@ -262,6 +262,43 @@ were reviewed again afterwards.
        design: every reader of the stored state tests only for IDLE or QUARANTINED.
      - ``make formal`` (``credit``, ``lists``, ``top``); scheduler unit test; ``make test``
 
+Review of the arrival lookup and the list pick
+----------------------------------------------
+
+Two timing changes of the selection step were written and passed the tests and proofs before
+they were reviewed, which reverses the usual order: the state of an arriving flow looked up in s1
+into a register, and the list pick that takes k and the re-enqueue's place from the credit
+compares without a one-hot k. The review worked cases through the specification and the plan only.
+It found no fault in the arrival lookup for an arrival that meets each state write of its flow, two
+arrivals back to back, a held write, a flow in service and the first cycles after reset, and none
+in the list pick at the credit edges it tried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - The plan said that a double-bit end enters the list pick beside the k = 0 compare. With
+       the first other candidate two or more lists ahead of RC, the pick reads a higher compare,
+       so the forced fresh quantum would be lost and a later list selected.
+     - high (plan text)
+     - The RTL already turns on every compare for a forced fresh quantum (a double-bit end or a
+       damaged phi). The plan text now says so.
+     - ``ecc_far_list``
+   * - The specification gave no list, credit or EC for a released flow, and no order against an
+       activation or a re-enqueue of the same cycle.
+     - medium
+     - The scheduler cycle now states the outcome of a release, and the reference model follows
+       it.
+     - ``release_meets_requeue``
+   * - The plan did not say when the arrival register is loaded.
+     - low
+     - The lookup is made in the cycle in which the head's write goes ahead, and the plan says so.
+     - ``a_arrival_idle`` in the scheduler checker; ``make formal`` (``lists``)
+
 Open points before release
 --------------------------
 

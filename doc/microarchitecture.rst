@@ -241,7 +241,9 @@ checkers see the architectural state, which takes the pending write into account
 The activation tests the state of the arriving flow from a register (``arrival_idle_q``). That
 state is read in s1 by the flow being written, with the state writes of the same cycle applied in
 their order, because a 512-way read by the arrival register in s2 would come before the whole
-selection.
+selection. The lookup is made in the cycle in which the head's write goes ahead, and the arrival
+follows in the next cycle, so the register serves that arrival also after a write held back by a
+bank conflict.
 
 .. list-table::
    :header-rows: 1
@@ -304,8 +306,10 @@ the released flow in the cycle of the release counts as backlog.
 
 QUARANTINE_FLOW comes from a second registered priority encoder over the held flows without a
 release request. Both encoders run from flops to flops. In the charge-to-selection loop the
-release adds only a 2:1 multiplexer with an early select on each list port, and ``ecc_error``
-enters the list pick beside the k = 0 comparison.
+release adds only a 2:1 multiplexer with an early select on each list port. A fresh quantum
+forced at the charge (a double-bit end or a damaged phi) turns on every compare of the list pick,
+not only the one at k = 0, so the re-enqueued flow comes first whenever no other candidate lies in
+the current list.
 
 Parity errors never hold a flow. A damaged EC at activation starts the flow fresh, a damaged EC
 found by the sweep marks the flow stale, and a damaged C at selection is replaced by phi. A damaged
