@@ -417,6 +417,10 @@ cycle the following steps are applied in order, each seeing the result of the on
    is the number of flits sent for the packet. If C <= 0 then k = 1 + floor(-C/phi), EC = RC + k
    and C = C + k x phi; otherwise EC = RC. If the flow has queued packets it is appended to list
    EC mod q and becomes QUEUED, else it becomes IDLE.
+   A release that is due in this cycle (see QUARANTINE_RELEASE) is applied with the charge. A
+   released flow with queued packets gets C = phi and EC = RC, becomes QUEUED and is appended to
+   the current list behind a flow activated in step 1 and ahead of a flow appended by the charge.
+   A released flow without queued packets becomes IDLE and stale.
 3. New round. If the current list (RC mod q) is empty and no packet is in service after step 2,
    RC advances to the next non-empty list in the order RC+1, RC+2, .. RC+q-1, by as many rounds
    as lists passed. If every list is empty RC stays. RC is held while a packet is in service
