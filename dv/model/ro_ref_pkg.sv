@@ -219,6 +219,7 @@ package ro_ref_pkg;
     int tail_case;
     int window;
     bit window_tested;
+    int phi_repair;
     ref_flit_t flits[$];
 
     function new(int packet_id, int packet_flow, int transfer_cycle);
@@ -240,6 +241,7 @@ package ro_ref_pkg;
       this.tail_case = -1;
       this.window = 0;
       this.window_tested = 0;
+      this.phi_repair = 0;
     endfunction
 
     function int latest_arrival();
@@ -740,7 +742,11 @@ package ro_ref_pkg;
     quantum_write_t cap_writes[NUM_FLOWS][$];
     bit cap_flows[int];
     bit credit_faults[int];
+    bit phi_faults[int];
     int buffer_faults;
+    // fresh ends requeued alone ahead of another occupied list, by its distance from RC
+    int far_ends[NUM_LISTS];
+    string far_end_text;
     int irq_write_cycle;
     quantum_write_t hold_writes[$];
     release_t release_writes[$];
@@ -786,6 +792,8 @@ package ro_ref_pkg;
     function new();
       verbose = 0;
       now = 0;
+      foreach (far_ends[d]) far_ends[d] = 0;
+      far_end_text = "";
       repair_cycle = -10;
       ready_low_run = 0;
       low_after_transfer = 0;
@@ -975,6 +983,7 @@ package ro_ref_pkg;
       nak_limit = 8'(NAK_LIMIT_RESET);
       irq_write_cycle = NEVER;
       buffer_faults = 0;
+      phi_faults.delete();
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         counter_low[i]   = 0;
         counter_high[i]  = 0;
@@ -2357,6 +2366,44 @@ package ro_ref_pkg;
       end
     endfunction
 
+    // The phi word of a queued flow is damaged after its activation wrote it, so its next selection
+    // finds it. That packet ends in FlowInit from the configured quantum instead of its charge.
+    function void note_phi_fault(int flow);
+      phi_faults[flow] = 1;
+    endfunction
+
+    function int far_end_count(int distance);
+      return far_ends[distance];
+    endfunction
+
+    // The charge that a fresh end replaces would have sent the flow k lists ahead. The end is
+    // counted when that list is not before the first other occupied list, so that only the
+    // forced k = 0 puts the flow ahead.
+    function void judge_far_end(ro_ref_sched sched, ro_ref_packet ending, int credit, int phi,
+                                bit was_empty, ro_ref_packet choice, int cycle);
+      int f = ending.flow;
+      int distance = 0;
+      int rounds = 0;
+      if (!was_empty || choice == null || choice.flow != f || sched.arriving != null) return;
+      if (sched.lists[sched.round%NUM_LISTS].size() != 0) return;
+      for (int d = NUM_LISTS - 1; d > 0; d--)
+      if (sched.lists[(sched.round+d)%NUM_LISTS].size() != 0) distance = d;
+      if (distance == 0) return;
+      if (credit - ending.sent <= 0) rounds = 1 + (ending.sent - credit) / phi;
+      if (rounds < distance) return;
+      far_ends[distance]++;
+      far_end_text = $sformatf(
+          "flow %0d at %0d: %0d flits, C %0d, charge would give k %0d, next list RC+%0d",
+          f,
+          cycle,
+          ending.sent,
+          credit,
+          rounds,
+          distance
+      );
+      note(1, {"fresh end ahead of a far list, ", far_end_text});
+    endfunction
+
     function void schedule(int cycle);
       ro_ref_packet packet = null;
       ro_ref_packet charged = null;
@@ -2367,6 +2414,7 @@ package ro_ref_pkg;
       bit hold = hold_at(cycle);
       bit windowed = 0;
       int count;
+      int repaired[$];
 
       if (arrivals.exists(cycle)) begin
         packet = arrivals[cycle];
@@ -2447,6 +2495,10 @@ package ro_ref_pkg;
         ro_ref_sched sched = branches[b];
         ro_ref_packet choice;
         ro_ref_packet ending = charged;
+        int credit_before = 0;
+        int phi_before = 0;
+        bit current_was_empty = 0;
+        bit refreshed = 0;
         int joined = (sched.arriving != null && sched.activated) ?
             sched.list_of(sched.arriving.flow) : -1;
         bit fresh = kind inside {END_FRESH, END_FRESH_LATE, END_FRESH_NOW_OR_NEXT};
@@ -2463,6 +2515,10 @@ package ro_ref_pkg;
 
         // charge or fresh quantum
         if (ending != null) begin
+          credit_before = sched.credit[ending.flow];
+          phi_before = sched.phi[ending.flow];
+          current_was_empty = sched.lists[sched.round%NUM_LISTS].size() == 0;
+          refreshed = fresh && !hold || ending.phi_repair != 0;
           if (sched.active != ending) begin
             if (b == 0)
               fail($sformatf(
@@ -2474,7 +2530,9 @@ package ro_ref_pkg;
             if (sched.active != null) sched.unselect(sched.active);
             sched.force_select(ending);
           end
+          if (ending.phi_repair != 0) sched.phi[ending.flow] = ending.phi_repair;
           if (fresh) sched.refresh(hold, cycle);
+          else if (ending.phi_repair != 0) sched.refresh(0, cycle);
           else sched.charge(ending.sent);
           if (b == 0 && verbose >= 2)
             note(2, $sformatf(
@@ -2496,6 +2554,13 @@ package ro_ref_pkg;
         sched.new_round();
         choice = sched.select(cycle);
         judge_arrival(sched, sched.arriving, charged, joined, choice, cycle);
+        if (choice != null && phi_faults.exists(choice.flow) && choice.phi_repair == 0) begin
+          quantum_options(choice.flow, cycle, seen_quantum, other_quantum);
+          choice.phi_repair = seen_quantum;
+          repaired.push_back(choice.flow);
+        end
+        if (b == 0 && ending != null && refreshed)
+          judge_far_end(sched, ending, credit_before, phi_before, current_was_empty, choice, cycle);
         if (choice != null && b == 0)
           note(2, $sformatf(
                "select at %0d: %s, RC=%0d lists:%s",
@@ -2506,6 +2571,7 @@ package ro_ref_pkg;
                ));
       end
       if (charged != null) charge_flits.delete(cycle);
+      foreach (repaired[k]) phi_faults.delete(repaired[k]);
       while (release_writes.size() != 0 && release_writes[0].cycle <= cycle)
       void'(release_writes.pop_front());
       check_held_reads(cycle);
