@@ -4306,6 +4306,181 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // the buffer entry that takes a watched flit, seen on the bank RAM ports before the write edge
+  data_t watch_data;
+  bit watch_armed;
+  int watch_entry;
+
+  function automatic void watch_bank(int bank, logic enable, logic write, int index, data_t data);
+    if (!watch_armed || !enable || !write || data !== watch_data) return;
+    watch_entry = bank * BANK_DEPTH + index;
+    watch_armed = 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (started && watch_armed) begin
+      watch_bank(0, dut.u_fbuf.g_bank[0].u_ram.ce, dut.u_fbuf.g_bank[0].u_ram.we,
+                 int'(dut.u_fbuf.g_bank[0].u_ram.addr),
+                 dut.u_fbuf.g_bank[0].u_ram.wdata[DATA_W-1:0]);
+      watch_bank(1, dut.u_fbuf.g_bank[1].u_ram.ce, dut.u_fbuf.g_bank[1].u_ram.we,
+                 int'(dut.u_fbuf.g_bank[1].u_ram.addr),
+                 dut.u_fbuf.g_bank[1].u_ram.wdata[DATA_W-1:0]);
+      watch_bank(2, dut.u_fbuf.g_bank[2].u_ram.ce, dut.u_fbuf.g_bank[2].u_ram.we,
+                 int'(dut.u_fbuf.g_bank[2].u_ram.addr),
+                 dut.u_fbuf.g_bank[2].u_ram.wdata[DATA_W-1:0]);
+      watch_bank(3, dut.u_fbuf.g_bank[3].u_ram.ce, dut.u_fbuf.g_bank[3].u_ram.we,
+                 int'(dut.u_fbuf.g_bank[3].u_ram.addr),
+                 dut.u_fbuf.g_bank[3].u_ram.wdata[DATA_W-1:0]);
+    end
+  end
+
+  localparam int FarBlocker = 0;
+  localparam int FarA = 1;
+  localparam int FarB = 2;
+  localparam int FarAdvance = 3;
+  localparam int FarAttempts = 3;
+  // the damaged flit, unless a later one is needed to make the charge reach the other list
+  localparam int FarFaultFlit = (MAX_PKT_LEN * 25 / 32 < MAX_PKT_LEN - 2) ?
+      MAX_PKT_LEN * 25 / 32 : MAX_PKT_LEN - 2;
+
+  function automatic int charge_rounds(int credit, int flits, int quantum);
+    return (credit - flits <= 0) ? 1 + (flits - credit) / quantum : 0;
+  endfunction
+
+  function automatic string flows_since(int first);
+    string text = "";
+    for (int i = first; i < order_flow.size(); i++)
+      text = {text, $sformatf("%s%0d/%0d", i == first ? "" : " ", order_flow[i], order_length[i])};
+    return text;
+  endfunction
+
+  // One attempt at a fresh end of flow A with the current list left empty and flow B the distance
+  // ahead. Both flows are queued behind a blocker on a held link, B first. B's first packet is
+  // charged into list RC + distance, then A's first packet ends in a fresh quantum, either by a
+  // double-bit error or by a damaged phi, and A must come back into list RC ahead of B. A's
+  // credit and the end are chosen so that the charge would have sent A at least as far as B.
+  task automatic far_list_attempt(int distance, bit phi_fault);
+    int quantum = QUANTUM_MIN;
+    int credit_b = (distance * quantum <= MAX_PKT_LEN) ? quantum : 1;
+    int length_b = credit_b + (distance - 1) * quantum + 3;
+    int credit_a = quantum;
+    int fault_flit = FarFaultFlit;
+    int first_order;
+    int ends_before = ecc_ends_seen;
+    tb_packet packet_a;
+
+    if (length_b > credit_b + distance * quantum - 1) length_b = credit_b + distance * quantum - 1;
+    if (length_b > MAX_PKT_LEN) length_b = MAX_PKT_LEN;
+    if (phi_fault) begin
+      if (charge_rounds(quantum, MAX_PKT_LEN, quantum) < distance) credit_a = 1;
+    end else begin
+      while (fault_flit < MAX_PKT_LEN - 2 &&
+             charge_rounds(credit_a, fault_flit + 1, quantum) < distance)
+        fault_flit++;
+      if (charge_rounds(credit_a, fault_flit + 1, quantum) < distance) begin
+        credit_a = 1;
+        fault_flit = FarFaultFlit;
+        while (fault_flit < MAX_PKT_LEN - 2 &&
+               charge_rounds(credit_a, fault_flit + 1, quantum) < distance)
+          fault_flit++;
+      end
+    end
+    if (charge_rounds(credit_b, length_b, quantum) != distance)
+      tb_error($sformatf("%0d flits from credit %0d do not reach list RC+%0d", length_b, credit_b,
+                         distance));
+
+    // a clean start, and RC moved on by a random number of rounds
+    reset_port(2);
+    xbar_pending.delete();
+    for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
+    wait_port_ready();
+    reg_write(RegScrubInterval, 0);
+    set_quantum(FarA, quantum);
+    set_quantum(FarB, quantum);
+    set_quantum(FarAdvance, quantum);
+    if (chance(50)) begin
+      send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
+      send(FarAdvance, 1);
+      wait_drain();
+    end
+
+    // credit 1 without a fresh quantum at the next activation
+    if (credit_b == 1) send(FarB, quantum - 1);
+    if (credit_a == 1) send(FarA, quantum - 1);
+    wait_drain();
+
+    first_order = order_flow.size();
+    freeze_link(FarBlocker);
+    packet_a = new_packet(FarA, MAX_PKT_LEN);
+    send(FarB, length_b);
+    queue_packet(packet_a);
+    send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+    send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+    if (!phi_fault) begin
+      watch_data  = packet_a.data[fault_flit-1];
+      watch_entry = -1;
+      watch_armed = 1'b1;
+    end
+    wait_crossbar_idle();
+    wait_cycles(8);
+
+    if (phi_fault) begin
+      dut.u_flowtab.u_phi_ram.flip_bit(FarA, 0);
+      model.note_phi_fault(FarA);
+      expected_count[CntFlowtabParity]++;
+    end else if (watch_entry < 0) begin
+      tb_error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
+      watch_armed = 1'b0;
+    end else begin
+      int word_index = random_range(0, NUM_WORDS - 1);
+      int first = random_range(0, CodeBits - 1);
+      int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+      flip_ram_bit(watch_entry, code_bit(word_index, first));
+      flip_ram_bit(watch_entry, code_bit(word_index, second));
+      flips_done++;
+      model.note_double_fault();
+      ecc_ends_allowed = 1;
+    end
+    $display("%0d far list RC+%0d, %s: B sends %0d from C %0d, A sends %0d from C %0d%s", cycle,
+             distance, phi_fault ? "damaged phi" : "double-bit error", length_b, credit_b,
+             MAX_PKT_LEN, credit_a,
+             phi_fault ? "" : $sformatf(", flit %0d damaged", fault_flit));
+
+    thaw_link();
+    wait_drain();
+    while (ecc_end_next) @(posedge clk);
+    ecc_ends_allowed = 0;
+    wait_link_settled();
+    $display("MEASURE far_list RC+%0d packets flow/length: %s", distance, flows_since(first_order));
+    if (phi_fault) begin
+      find_log_entry(ERR_FLOWTAB_PARITY, FarA);
+    end else begin
+      if (ecc_ends_seen == ends_before)
+        tb_error($sformatf("no packet ended by the double-bit error for list RC+%0d", distance));
+      find_log_entry(ERR_ECC_UNCORRECTABLE, FarA);
+    end
+    check_counters();
+  endtask
+
+  // every distance that one charge can reach from a credit of 1, at least once each
+  task automatic test_far_list(bit phi_fault);
+    int farthest = 1 + (MAX_PKT_LEN - 1) / QUANTUM_MIN;
+    if (farthest > NUM_LISTS - 1) farthest = NUM_LISTS - 1;
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    for (int distance = 1; distance <= farthest; distance++) begin
+      int found = model.far_end_count(distance);
+      for (int attempt = 0; attempt < FarAttempts && model.far_end_count(distance) == found;
+           attempt++)
+        far_list_attempt(distance, phi_fault);
+      $display("MEASURE far_list RC+%0d cases %0d: %s", distance,
+               model.far_end_count(distance) - found, model.far_end_text);
+      if (model.far_end_count(distance) == found)
+        tb_error($sformatf("no fresh end with the next list at RC+%0d in %0d attempts", distance,
+                           FarAttempts));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4315,7 +4490,7 @@ module ro_tm_tb;
     if (verbose) model.set_verbose(1);
     // early ends that no port event explains are accepted where the buffer RAM is damaged
     if (test_name inside {"ecc_single", "ecc_double", "ecc_double_hold", "ecc_double_arriving",
-                          "scrub", "recovery"})
+                          "scrub", "recovery", "ecc_far_list"})
       model.set_fault_injection(1'b1);
 
     // every port input driven from the start, and a falling reset edge before the first clock edge
@@ -4627,6 +4802,10 @@ module ro_tm_tb;
       "flowtab_parity", "flowtab_parity_ahead": begin
         cycle_limit = 40_000;
         test_flowtab_parity(test_name == "flowtab_parity_ahead");
+      end
+      "ecc_far_list", "phi_far_list": begin
+        cycle_limit = 200_000;
+        test_far_list(test_name == "phi_far_list");
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
