@@ -333,6 +333,48 @@ Tests
      - the same after a packet of a whole quantum, so that EC is one round ahead of RC: the flow
        keeps its EC and list and is served in that later round with C = phi
      - passes
+   * - ``ecc_far_list``
+     - a fresh end by a double-bit error while the current list is empty and the only other
+       candidate waits d lists ahead, for every d that one charge can reach (see "Fresh ends
+       ahead of a far list"): the damaged flow comes back into list RC and its next packet
+       leaves ahead of the other flow's, counted by the model for each d
+     - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds
+       1 to 3, ``make test-sim``)
+   * - ``phi_far_list``
+     - the same with a damaged phi found at the selection instead of the double-bit error: the
+       whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow
+     - passes (as ``ecc_far_list``)
+
+Fresh ends ahead of a far list
+------------------------------
+
+A packet that ends in a fresh quantum (a double-bit error, or a damaged phi at the selection) puts
+its flow back into list RC with k forced to 0. When the current list is then empty apart from that
+flow and the next occupied list lies d lists ahead, the flow must be selected again before that
+list. ``ecc_far_list`` and ``phi_far_list`` build this case after a reset and an optional random
+advance of RC. Flows A and B have ``QUANTUM_MIN`` as quantum and are queued behind a blocker on a
+held link, B ahead of A, each with a short second packet. B's first packet is charged into list
+RC + d. A's first packet of ``MAX_PKT_LEN`` flits then ends in a fresh quantum. A's credit and the
+damaged flit are chosen so that the charge which the fresh quantum replaces would have sent A to
+list RC + d or later. An implementation that chose the next flow from the credit compare without
+the forced k = 0 would then serve B first.
+
+At full size (phi = 19) the damaged flit is flit 100, so A is charged for 101 flits, or a later
+flit where d needs a larger charge. Flit k + 1 was read in the cycle after flit k in every run so
+far, so the end at flit k itself is not checked here. With d = 3, B's first packet has 60 flits,
+which is the case of the design review of the scheduler. For d = 7 both flows first send
+phi - 1 flits, so that they start with C = 1. At the proof size (phi = 2, L = 4) the damaged flit
+is flit 2 of 4 and A starts with C = 1 for d = 2. One charge moves a flow at most
+1 + floor((L - 1) / phi) lists ahead, which is 7 at full size but 2 at the proof size, so d = q - 1
+= 3 cannot arise there.
+
+The reference model counts each such end, by d, when the flow was requeued alone into the empty
+current list, no arrival came in that cycle and the flow was selected in that cycle, and the test
+fails for any d without a case after three attempts. The model's order check decides the link
+order. The damaged flit's buffer entry is found by watching the write ports (``ce``, ``we``,
+``addr`` and ``wdata``) of the four bank RAM models at the falling edge for that flit's data. The
+phi word is damaged through ``dut.u_flowtab.u_phi_ram`` while A waits in its list, after its
+activation has written the word.
 
 Held writes at the proof size
 -----------------------------
@@ -567,9 +609,10 @@ that line follows the instance when the replay store moves.
 The flow table's credit words are damaged through the same hook of
 ``dut.u_flowtab.u_credit_ram``, one entry per flow, whose fault lasts until the flow's credit is
 written again.
+The phi words are damaged in the same way through ``dut.u_flowtab.u_phi_ram``.
 
-The testbench cannot see which entry holds which flit, so it picks random entries and reads the
-effect from the link and the counters. An entry is hit at most once per test, because two faults
+Apart from the far-list tests above, the testbench does not follow which entry holds which flit,
+so it picks random entries and reads the effect from the link and the counters. An entry is hit at most once per test, because two faults
 in one code word would make a single-bit test uncorrectable. The single-bit faults of
 ``ecc_single`` are placed only while at least a quarter of the buffer is in use. A double-bit
 fault is placed in a buffer filled behind a held link, so that it almost always lands in a
@@ -743,15 +786,16 @@ One point is waived, with the test that would hit it:
      - Test that would hit it
    * - ``c_error_accounting``
      - the balance breaks only after a fault in the buffer's counters or links. The testbench
-       places faults only in the buffer data, replay copy and flow table credit RAMs, which leave
-       the balance intact (the accounting proof covers the balance)
+       places faults only in the buffer data, replay copy and flow table credit and phi RAMs,
+       which leave the balance intact (the accounting proof covers the balance)
      - a top-level test with a fault hook on the buffer's free count or links
 
 Not covered
 -----------
 
-Flowtab parity errors in the EC and phi words and the aging sweep's reports are left to the
-scheduler unit testbench, and the top-level tests damage the credit word only. An uncorrectable
+Flowtab parity errors in the EC words and the aging sweep's reports are left to the scheduler
+unit testbench, and the top-level tests damage only the credit word and, in ``phi_far_list``, the
+phi word of a queued flow. An uncorrectable
 error in the stored fields of a replay copy, which sends the stomped tail with ``flow`` and
 ``head`` as read, is tested only in the egress unit test. The two scrub cases of the specification
 that need an intake write of the scrubbed address in a given cycle (a check of that address, and a
