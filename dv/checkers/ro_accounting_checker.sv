@@ -74,6 +74,12 @@ module ro_accounting_checker
     input logic   [PQ_LOOKUPS-1:0][REF_W-1:0]     pq_stored_head,
     input logic   [REF_W-1:0]                     pq_pending_next,
     input addr_t                                  pq_pending_tail,
+    // list heads and the packet queue state kept for them
+    input logic   [NUM_LISTS-1:0]                 list_occupied_q,
+    input flow_t                                  list_head_q    [NUM_LISTS],
+    input queue_head_t                            list_head_queue_q[NUM_LISTS],
+    input logic                                   list_deferred_q,
+    input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
     input logic                                   engine_ready_q,
@@ -164,6 +170,7 @@ module ro_accounting_checker
   logic [BUF_FLITS-1:0] open_flit_error;
   logic [BUF_FLITS-1:0] queued_error;
   logic [NUM_FLOWS-1:0] queue_error;
+  logic [NUM_LISTS-1:0] list_head_error;
   logic [NUM_BANKS-1:0] bitmap_error;
 
   always_comb begin
@@ -442,6 +449,24 @@ module ro_accounting_checker
     end
   end
 
+  // queue state kept for each list head, the deferred head is looked up instead
+  always_comb begin
+    flow_t flow;
+    queue_head_t queue;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      flow = list_head_q[list];
+      queue = list_head_queue_q[list];
+      list_head_error[list] = 1'b0;
+      if (list_occupied_q[list] && !(list_deferred_q && list_deferred_list_q == list_t'(list))) begin
+        list_head_error[list] = queue.empty != (packets_q[flow] == '0) ||
+            queue.one != (packets_q[flow] == count_t'(1)) ||
+            (packets_q[flow] != '0 &&
+             (!queued_q[queue.head_addr] || queue_flow_q[queue.head_addr] != flow ||
+              queue_index_q[queue.head_addr] != '0 || queue.single != last_q[queue.head_addr]));
+      end
+    end
+  end
+
   // free bitmap
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -501,6 +526,10 @@ module ro_accounting_checker
   a_acct_queue :
   assert property (@(posedge clk) disable iff (!rst_n) queue_error == '0)
   else $error("packet queue state wrong for flows %h", queue_error);
+
+  a_acct_list_head :
+  assert property (@(posedge clk) disable iff (!rst_n) list_head_error == '0)
+  else $error("queue state of the list head wrong for lists %h", list_head_error);
 
   // array reads against the copies
   a_acct_follow_read :
@@ -563,6 +592,13 @@ module ro_accounting_checker
                    xbar_ready |->
                    2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) +
                    2'(skid_stomp_s1) <= 2'd1);
+
+  a_acct_intake_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sum_t'(free_count) >= sum_t'(flit_valid_s1) + sum_t'(flit_stomp_s1) +
+                   sum_t'(skid_valid_s1) + sum_t'(skid_stomp_s1) +
+                   (intake_state_q == IntakeOpen ? sum_t'(MAX_PKT_LEN) - sum_t'(intake_len_q) :
+                                                   '0));
 
   a_acct_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -775,6 +811,11 @@ bind ro_tm ro_accounting_checker u_accounting_checker (
     .pq_stored_head      (u_fbuf.u_pq.stored_head),
     .pq_pending_next     (u_fbuf.u_pq.pending_next),
     .pq_pending_tail     (u_fbuf.u_pq.pending_tail),
+    .list_occupied_q     (u_alist.occupied_q),
+    .list_head_q         (u_alist.head_q),
+    .list_head_queue_q   (u_alist.head_queue_q),
+    .list_deferred_q     (u_alist.deferred_q),
+    .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),

@@ -282,6 +282,8 @@ module ro_tm_checker
   // list membership follows the backlog, held flows keep theirs aside
   a_top_membership :
   assert property (&membership_ok);
+  a_top_select_queued :
+  assert property (select_valid_q |-> state_stored_q[select_flow_q] == FLOW_QUEUED);
 
   // buffer accounting
   a_top_balance :

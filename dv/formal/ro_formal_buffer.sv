@@ -63,6 +63,12 @@ module ro_formal_buffer
     input logic   [REF_W-1:0]                     pq_link        [BUF_FLITS],
     input count_t                                 packets_q      [NUM_FLOWS],
     input count_t                                 contract_packets_q[NUM_FLOWS],
+    // list heads and the packet queue state kept for them
+    input logic   [NUM_LISTS-1:0]                 list_occupied_q,
+    input flow_t                                  list_head_q    [NUM_LISTS],
+    input queue_head_t                            list_head_queue_q[NUM_LISTS],
+    input logic                                   list_deferred_q,
+    input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
     input logic                                   engine_ready_q,
@@ -151,6 +157,7 @@ module ro_formal_buffer
   logic [BUF_FLITS-1:0] open_flit_error;
   logic [BUF_FLITS-1:0] queued_error;
   logic [NUM_FLOWS-1:0] queue_error;
+  logic [NUM_LISTS-1:0] list_head_error;
   logic [NUM_BANKS-1:0] bitmap_error;
 
   always_comb begin
@@ -271,12 +278,11 @@ module ro_formal_buffer
   always_comb begin
     stored_total = '0;
     uncounted_total = '0;
-    counted_total = '0;
     for (int addr = 0; addr < BUF_FLITS; addr++) begin
       stored_total = stored_total + sum_t'(stored[addr]);
       uncounted_total = uncounted_total + sum_t'(stored[addr] && uncounted_q[addr]);
-      counted_total = counted_total + sum_t'(stored[addr] && !uncounted_q[addr]);
     end
+    counted_total = stored_total - uncounted_total;
   end
 
   // a stored flit has at most one stored predecessor
@@ -390,6 +396,24 @@ module ro_formal_buffer
     end
   end
 
+  // queue state kept for each list head, the deferred head is looked up instead
+  always_comb begin
+    flow_t flow;
+    queue_head_t queue;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      flow = list_head_q[list];
+      queue = list_head_queue_q[list];
+      list_head_error[list] = 1'b0;
+      if (list_occupied_q[list] && !(list_deferred_q && list_deferred_list_q == list_t'(list))) begin
+        list_head_error[list] = queue.empty != (packets_q[flow] == '0) ||
+            queue.one != (packets_q[flow] == count_t'(1)) ||
+            (packets_q[flow] != '0 &&
+             (!queued_q[queue.head_addr] || queue_flow_q[queue.head_addr] != flow ||
+              queue_index_q[queue.head_addr] != '0 || queue.single != last_q[queue.head_addr]));
+      end
+    end
+  end
+
   // free bitmap
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -477,6 +501,14 @@ module ro_formal_buffer
     end
   end
 
+  always_comb begin
+    if (rst_n) begin
+      a_acct_list_head :
+      assert (list_head_error == '0)
+              else $error("queue state of the list head wrong for lists %h", list_head_error);
+    end
+  end
+
   // the other harnesses count the same packets
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
@@ -539,6 +571,15 @@ module ro_formal_buffer
       a_acct_ready_room :
       assert (2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) +
               2'(skid_stomp_s1) <= 2'd1);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_acct_intake_room :
+      assert (sum_t'(free_count) >= sum_t'(flit_valid_s1) + sum_t'(flit_stomp_s1) +
+              sum_t'(skid_valid_s1) + sum_t'(skid_stomp_s1) +
+              (intake_state_q == IntakeOpen ? sum_t'(MAX_PKT_LEN) - sum_t'(intake_len_q) : '0));
     end
   end
 
@@ -795,6 +836,11 @@ bind ro_tm ro_formal_buffer u_formal_buffer (
     .pq_link             (u_fbuf.u_pq.u_pkt_link.g_slice[0].entries),
     .packets_q           (u_formal_lists.packets_q),
     .contract_packets_q  (u_formal_contract.packets_q),
+    .list_occupied_q     (u_alist.occupied_q),
+    .list_head_q         (u_alist.head_q),
+    .list_head_queue_q   (u_alist.head_queue_q),
+    .list_deferred_q     (u_alist.deferred_q),
+    .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),

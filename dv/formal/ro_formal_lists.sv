@@ -155,6 +155,13 @@ module ro_formal_lists
     end
   end
 
+  // the selected flow reads queued until its state write lands
+  always_comb begin
+    if (rst_n && select_valid_q) begin
+      assert (state_stored_q[select_flow_q] == FLOW_QUEUED);
+    end
+  end
+
   // membership against flow state and backlog
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin

@@ -28,7 +28,7 @@ timeout 600
 credit: abc pdr
 lists: smtbmc yices
 accounting: smtbmc bitwuzla
-accounting_induction: smtbmc bitwuzla
+accounting_induction: smtbmc yices
 top: smtbmc bitwuzla
 replay: abc pdr
 replay_copy: abc bmc3
