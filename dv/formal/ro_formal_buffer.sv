@@ -275,26 +275,45 @@ module ro_formal_buffer
   end
 
   // totals
-  always_comb begin
-    stored_total = '0;
-    uncounted_total = '0;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      stored_total = stored_total + sum_t'(stored[addr]);
-      uncounted_total = uncounted_total + sum_t'(stored[addr] && uncounted_q[addr]);
+  // Counts are summed as balanced trees, because the solvers proved a chain of 16 adders far
+  // more slowly in the induction step.
+  function automatic sum_t count_ones(logic [BUF_FLITS-1:0] bits);
+    sum_t partial[BUF_FLITS];
+    for (int index = 0; index < BUF_FLITS; index++) begin
+      partial[index] = sum_t'(bits[index]);
     end
+    for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  always_comb begin
+    stored_total = count_ones(stored);
+    uncounted_total = count_ones(stored & uncounted_q);
     counted_total = stored_total - uncounted_total;
   end
 
-  // a stored flit has at most one stored predecessor
+  // a stored flit has at most one stored predecessor, found by a tree of seen and seen twice
   always_comb begin
-    predecessor_seen  = '0;
-    predecessors_many = '0;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      if (stored[addr] && next_valid_q[addr]) begin
-        predecessors_many[link_copy_q[addr].addr] = predecessors_many[link_copy_q[addr].addr] ||
-            predecessor_seen[link_copy_q[addr].addr];
-        predecessor_seen[link_copy_q[addr].addr] = 1'b1;
+    logic [BUF_FLITS-1:0] seen;
+    logic [BUF_FLITS-1:0] many;
+    for (int target = 0; target < BUF_FLITS; target++) begin
+      for (int addr = 0; addr < BUF_FLITS; addr++) begin
+        seen[addr] = stored[addr] && next_valid_q[addr] &&
+            link_copy_q[addr].addr == addr_t'(target);
+        many[addr] = 1'b0;
       end
+      for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
+        for (int index = 0; index < width; index++) begin
+          many[index] = many[2*index] || many[2*index+1] || (seen[2*index] && seen[2*index+1]);
+          seen[index] = seen[2*index] || seen[2*index+1];
+        end
+      end
+      predecessor_seen[target] = seen[0];
+      predecessors_many[target] = many[0];
     end
   end
 
@@ -342,15 +361,21 @@ module ro_formal_buffer
 
   // queued packets
   always_comb begin
-    addr_t next;
+    logic [BUF_FLITS-1:0] of_flow;
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      queued_of_flow[flow] = '0;
+      for (int addr = 0; addr < BUF_FLITS; addr++) begin
+        of_flow[addr] = queued_q[addr] && queue_flow_q[addr] == flow_t'(flow);
+      end
+      queued_of_flow[flow] = count_t'(count_ones(of_flow));
     end
+  end
+
+  always_comb begin
+    addr_t next;
     for (int addr = 0; addr < BUF_FLITS; addr++) begin
       next = addr_t'(pq_link_copy_q[addr] >> 1);
       queued_error[addr] = 1'b0;
       if (queued_q[addr]) begin
-        queued_of_flow[queue_flow_q[addr]] = queued_of_flow[queue_flow_q[addr]] + 1'b1;
         queued_error[addr] = !stored[addr] || position_q[addr] != '0 || aborted_q[addr] ||
             count_t'(queue_index_q[addr]) >= packets_q[queue_flow_q[addr]] ||
             (engine_active_q && engine_ready_q && engine_addr_q == addr_t'(addr)) ||

@@ -235,10 +235,12 @@ module ro_formal_lists
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       rounds_waited[flow] = rc_q - joined_round_q[flow];
       rounds_ahead[flow]  = member_list_q[flow] - rc_q[LIST_W-1:0];
+`ifndef RO_FORMAL_NO_ROUNDS
       if (rst_n && member_q[flow]) begin
         assert (rounds_waited[flow] < round_t'(NUM_LISTS));
         assert (rounds_waited[flow] + round_t'(rounds_ahead[flow]) < round_t'(NUM_LISTS));
       end
+`endif
     end
   end
 
