@@ -293,8 +293,11 @@ covers it.
      - replay tests, ``replay_broken_copy``, egress unit test, ``make formal`` (``replay``)
    * - The buffer accounting proof was bounded.
      - medium
-     - Strengthening invariants are written and run in every simulation. Their induction step did
-       not finish within its time-out, so the proof stays bounded at depth 18 and the gap is
+     - Strengthening invariants are written and run in every simulation. Counterexamples of the
+       induction step showed three gaps in them (the queue state kept for the list heads, the
+       room reserved at intake and the stored state of a selected flow), which are now stated.
+       The step still does not finish within its time-out, so the proof stays bounded at depth
+       18. The link and packet queue invariants are the part left undecided, and the gap is
        listed in the README.
      - ``make formal`` (``accounting``), ``make formal-accounting_induction``
    * - ``random_errors`` seed 4 failed under Verilator on the over-length count.

@@ -238,12 +238,15 @@ property with its engine, result, depth and run time.
 
 The accounting balance rests on invariants over the free bitmap and free count, the flit link
 array, the packet queues, the guard's totals, the ingress stage 1, the read engine and the drain
-engine, together with a few bits per buffer entry that the checkers keep beside the design (the
+engine, the queue state that the active lists keep for their head flows and the room reserved at
+intake, together with a few bits per buffer entry that the checkers keep beside the design (the
 flit's position in its packet, its end marks, whether the guard has counted it and whether its
 packet was aborted). ``ro_accounting_checker`` runs them as concurrent assertions in every
-simulation at both sizes, and they pass a bounded proof of 12 cycles at the proof size. Their
+simulation at both sizes, and they pass a bounded proof of 10 cycles at the proof size. Their
 induction (``make formal-accounting_induction``) passes the base case but does not decide the
 induction step within its time-out, so the accounting proof in ``make formal`` stays bounded.
+``dv/formal/README.rst`` gives which groups of the step were closed on their own and which
+were not.
 
 Protocol models
 ---------------
