@@ -63,6 +63,12 @@ module ro_formal_buffer
     input logic   [REF_W-1:0]                     pq_link        [BUF_FLITS],
     input count_t                                 packets_q      [NUM_FLOWS],
     input count_t                                 contract_packets_q[NUM_FLOWS],
+    // list heads and the packet queue state kept for them
+    input logic   [NUM_LISTS-1:0]                 list_occupied_q,
+    input flow_t                                  list_head_q    [NUM_LISTS],
+    input queue_head_t                            list_head_queue_q[NUM_LISTS],
+    input logic                                   list_deferred_q,
+    input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
     input logic                                   engine_ready_q,
@@ -151,6 +157,7 @@ module ro_formal_buffer
   logic [BUF_FLITS-1:0] open_flit_error;
   logic [BUF_FLITS-1:0] queued_error;
   logic [NUM_FLOWS-1:0] queue_error;
+  logic [NUM_LISTS-1:0] list_head_error;
   logic [NUM_BANKS-1:0] bitmap_error;
 
   always_comb begin
@@ -268,27 +275,45 @@ module ro_formal_buffer
   end
 
   // totals
-  always_comb begin
-    stored_total = '0;
-    uncounted_total = '0;
-    counted_total = '0;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      stored_total = stored_total + sum_t'(stored[addr]);
-      uncounted_total = uncounted_total + sum_t'(stored[addr] && uncounted_q[addr]);
-      counted_total = counted_total + sum_t'(stored[addr] && !uncounted_q[addr]);
+  // Counts are summed as balanced trees, because the solvers proved a chain of 16 adders far
+  // more slowly in the induction step.
+  function automatic sum_t count_ones(logic [BUF_FLITS-1:0] bits);
+    sum_t partial[BUF_FLITS];
+    for (int index = 0; index < BUF_FLITS; index++) begin
+      partial[index] = sum_t'(bits[index]);
     end
+    for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  always_comb begin
+    stored_total = count_ones(stored);
+    uncounted_total = count_ones(stored & uncounted_q);
+    counted_total = stored_total - uncounted_total;
   end
 
-  // a stored flit has at most one stored predecessor
+  // a stored flit has at most one stored predecessor, found by a tree of seen and seen twice
   always_comb begin
-    predecessor_seen  = '0;
-    predecessors_many = '0;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      if (stored[addr] && next_valid_q[addr]) begin
-        predecessors_many[link_copy_q[addr].addr] = predecessors_many[link_copy_q[addr].addr] ||
-            predecessor_seen[link_copy_q[addr].addr];
-        predecessor_seen[link_copy_q[addr].addr] = 1'b1;
+    logic [BUF_FLITS-1:0] seen;
+    logic [BUF_FLITS-1:0] many;
+    for (int target = 0; target < BUF_FLITS; target++) begin
+      for (int addr = 0; addr < BUF_FLITS; addr++) begin
+        seen[addr] = stored[addr] && next_valid_q[addr] &&
+            link_copy_q[addr].addr == addr_t'(target);
+        many[addr] = 1'b0;
       end
+      for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
+        for (int index = 0; index < width; index++) begin
+          many[index] = many[2*index] || many[2*index+1] || (seen[2*index] && seen[2*index+1]);
+          seen[index] = seen[2*index] || seen[2*index+1];
+        end
+      end
+      predecessor_seen[target] = seen[0];
+      predecessors_many[target] = many[0];
     end
   end
 
@@ -336,15 +361,21 @@ module ro_formal_buffer
 
   // queued packets
   always_comb begin
-    addr_t next;
+    logic [BUF_FLITS-1:0] of_flow;
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      queued_of_flow[flow] = '0;
+      for (int addr = 0; addr < BUF_FLITS; addr++) begin
+        of_flow[addr] = queued_q[addr] && queue_flow_q[addr] == flow_t'(flow);
+      end
+      queued_of_flow[flow] = count_t'(count_ones(of_flow));
     end
+  end
+
+  always_comb begin
+    addr_t next;
     for (int addr = 0; addr < BUF_FLITS; addr++) begin
       next = addr_t'(pq_link_copy_q[addr] >> 1);
       queued_error[addr] = 1'b0;
       if (queued_q[addr]) begin
-        queued_of_flow[queue_flow_q[addr]] = queued_of_flow[queue_flow_q[addr]] + 1'b1;
         queued_error[addr] = !stored[addr] || position_q[addr] != '0 || aborted_q[addr] ||
             count_t'(queue_index_q[addr]) >= packets_q[queue_flow_q[addr]] ||
             (engine_active_q && engine_ready_q && engine_addr_q == addr_t'(addr)) ||
@@ -386,6 +417,24 @@ module ro_formal_buffer
             !queued_q[pq_tail_copy_q[flow]] ||
             queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
             count_t'(queue_index_q[pq_tail_copy_q[flow]]) != packets_q[flow] - 1'b1;
+      end
+    end
+  end
+
+  // queue state kept for each list head, the deferred head is looked up instead
+  always_comb begin
+    flow_t flow;
+    queue_head_t queue;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      flow = list_head_q[list];
+      queue = list_head_queue_q[list];
+      list_head_error[list] = 1'b0;
+      if (list_occupied_q[list] && !(list_deferred_q && list_deferred_list_q == list_t'(list))) begin
+        list_head_error[list] = queue.empty != (packets_q[flow] == '0) ||
+            queue.one != (packets_q[flow] == count_t'(1)) ||
+            (packets_q[flow] != '0 &&
+             (!queued_q[queue.head_addr] || queue_flow_q[queue.head_addr] != flow ||
+              queue_index_q[queue.head_addr] != '0 || queue.single != last_q[queue.head_addr]));
       end
     end
   end
@@ -477,6 +526,14 @@ module ro_formal_buffer
     end
   end
 
+  always_comb begin
+    if (rst_n) begin
+      a_acct_list_head :
+      assert (list_head_error == '0)
+              else $error("queue state of the list head wrong for lists %h", list_head_error);
+    end
+  end
+
   // the other harnesses count the same packets
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
@@ -539,6 +596,15 @@ module ro_formal_buffer
       a_acct_ready_room :
       assert (2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) +
               2'(skid_stomp_s1) <= 2'd1);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_acct_intake_room :
+      assert (sum_t'(free_count) >= sum_t'(flit_valid_s1) + sum_t'(flit_stomp_s1) +
+              sum_t'(skid_valid_s1) + sum_t'(skid_stomp_s1) +
+              (intake_state_q == IntakeOpen ? sum_t'(MAX_PKT_LEN) - sum_t'(intake_len_q) : '0));
     end
   end
 
@@ -795,6 +861,11 @@ bind ro_tm ro_formal_buffer u_formal_buffer (
     .pq_link             (u_fbuf.u_pq.u_pkt_link.g_slice[0].entries),
     .packets_q           (u_formal_lists.packets_q),
     .contract_packets_q  (u_formal_contract.packets_q),
+    .list_occupied_q     (u_alist.occupied_q),
+    .list_head_q         (u_alist.head_q),
+    .list_head_queue_q   (u_alist.head_queue_q),
+    .list_deferred_q     (u_alist.deferred_q),
+    .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),
