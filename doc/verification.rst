@@ -209,6 +209,9 @@ held instead of returning to the lists. Its arrivals join its queue, and a QUARA
 write is applied in the second cycle after its access, one release every two cycles in flow order
 and later while an activation and a charge both enqueue a flow. A released flow with packets is
 appended to list RC mod q with C = phi and EC = RC, and one without packets becomes IDLE and stale.
+The model applies the release after the charge, so a flow that the charge of the same cycle puts
+into list RC mod q (k = 0) is placed behind the released flow, and a flow activated in that cycle
+stays ahead of it. The model counts the releases that meet such a requeue or activation.
 A QUARANTINE_FLOW read is compared once the scheduler has reached its cycle, against every open
 scheduler state. A flow shows from the second cycle after its end and no longer after a release
 write.

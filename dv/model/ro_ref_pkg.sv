@@ -295,6 +295,10 @@ package ro_ref_pkg;
     bit skip_end;
     bit activated;
     bit requeued;
+    int requeued_flow;
+    int releases;
+    int release_requeue_meets;
+    int release_arrival_meets;
 
     // arrivals that a window after a tail still holds back, oldest first
     ro_ref_packet due[$];
@@ -332,6 +336,10 @@ package ro_ref_pkg;
       last_release = NEVER;
       activated = 0;
       requeued = 0;
+      requeued_flow = 0;
+      releases = 0;
+      release_requeue_meets = 0;
+      release_arrival_meets = 0;
       due.delete();
       arriving = null;
       late.delete();
@@ -362,6 +370,9 @@ package ro_ref_pkg;
       other.late = late;
       other.decisive = decisive;
       other.last_requeue = last_requeue;
+      other.releases = releases;
+      other.release_requeue_meets = release_requeue_meets;
+      other.release_arrival_meets = release_arrival_meets;
       return other;
     endfunction
 
@@ -429,6 +440,7 @@ package ro_ref_pkg;
         lists[list_of(f)].push_back(f);
         state[f] = FLOW_QUEUED;
         requeued = 1;
+        requeued_flow = f;
       end else begin
         state[f] = FLOW_IDLE;
       end
@@ -448,6 +460,7 @@ package ro_ref_pkg;
         lists[list_of(f)].push_back(f);
         state[f] = FLOW_QUEUED;
         requeued = 1;
+        requeued_flow = f;
       end else begin
         state[f] = FLOW_IDLE;
       end
@@ -459,9 +472,12 @@ package ro_ref_pkg;
         release_due[flow] = cycle + 2;
     endfunction
 
-    // one release every two cycles, lowest flow first, while a list port is free
+    // One release every two cycles, lowest flow first, while a list port is free. It runs after
+    // the charge, so a flow that the charge put into the same list is still last there and the
+    // released flow goes in ahead of it.
     function void apply_release(int cycle);
       int f;
+      int list;
       if (release_due.num() == 0 || cycle < last_release + 2 || activated && requeued) return;
       void'(release_due.first(f));
       if (release_due[f] > cycle) return;
@@ -473,7 +489,15 @@ package ro_ref_pkg;
         credit[f] = phi[f];
         eligible[f] = round;
         stale[f] = 0;
-        lists[list_of(f)].push_back(f);
+        list = list_of(f);
+        releases++;
+        if (activated && list_of(arriving.flow) == list) release_arrival_meets++;
+        if (requeued && list_of(requeued_flow) == list) begin
+          lists[list].insert(lists[list].size() - 1, f);
+          release_requeue_meets++;
+        end else begin
+          lists[list].push_back(f);
+        end
         state[f] = FLOW_QUEUED;
       end else begin
         state[f] = FLOW_IDLE;
@@ -3136,6 +3160,22 @@ package ro_ref_pkg;
       return tail_case_decisive[kind];
     endfunction
 
+    // releases applied in the cycle of a requeue or an activation into the released flow's list,
+    // the fewest over the open states
+    function int releases_with_requeue();
+      int fewest = branches[0].release_requeue_meets;
+      foreach (branches[b])
+        if (branches[b].release_requeue_meets < fewest) fewest = branches[b].release_requeue_meets;
+      return fewest;
+    endfunction
+
+    function int releases_with_activation();
+      int fewest = branches[0].release_arrival_meets;
+      foreach (branches[b])
+        if (branches[b].release_arrival_meets < fewest) fewest = branches[b].release_arrival_meets;
+      return fewest;
+    endfunction
+
     function string show_late_tested();
       string text = "";
       foreach (late_counts[late]) text = {text, $sformatf(" %0d at +%0d", late_counts[late], late)};
@@ -3197,6 +3237,8 @@ package ro_ref_pkg;
       $display(
           "ro_ref_model: early ends: %0d poisoned, %0d double-bit, %0d stall; %0d QUARANTINE_FLOW reads",
           poison_ends, ecc_ends, stall_ends, held_checks);
+      $display("ro_ref_model: %0d releases, %0d with a requeue and %0d with an activation into their list",
+               branches[0].releases, releases_with_requeue(), releases_with_activation());
       $display("ro_ref_model: %0d errors", errors);
     endfunction
   endclass
