@@ -153,6 +153,15 @@ Tests
      - a flow held after a double-bit error with CTRL.QUARANTINE_HOLD set stays held through
        QUARANTINE_RELEASE writes with ``pstrb`` 4'b0001 and 4'b0111, then a full write releases it
      - passes
+   * - ``release_meets_requeue``
+     - with CTRL.QUARANTINE_HOLD set, a flow held after a double-bit error with packets queued is
+       released in the cycle in which flow 0 is charged for a 1-flit packet and put back into the
+       current list (k = 0), and another held flow in the cycle in which a 1-flit packet activates
+       flow 0 at an idle port. The model places the released flow ahead of flow 0 in the first
+       case and behind it in the second, and the link must show that order. The write is aimed
+       from the timing of the same packets sent alone just before. The model must count at least
+       one release of each kind, and a miss is tried again with a new hold, up to four times.
+     - passes (each kind met at the first attempt at both sizes, ``make test-sim``)
    * - ``parity``
      - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
      - passes
@@ -583,8 +592,9 @@ times. The specification does not give the order of banks in the logged address,
 accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
-``scrub``, ``scrub_double``, ``strobe_release``, ``recovery`` and the ``ecc_double`` tests) it is
-told so, and then accepts an early end that no port event explains. The testbench also checks early ends itself and accepts them only where
+``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``recovery`` and the
+``ecc_double`` tests) it is told so, and then accepts an early end that no port event explains.
+The testbench also checks early ends itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1

@@ -3937,6 +3937,134 @@ module ro_tm_tb;
     check_counters();
   endtask
 
+  // a double-bit fault off the stored tail holds the damaged flow, one on the tail holds nothing
+  task automatic hold_one_flow(output int flow);
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+    flow = NoPacket;
+    for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
+      int seen = ecc_ends_seen;
+      ecc_double_hit(1, flows, 6, "");
+      if (ecc_ends_seen == seen) return;
+      if (!ecc_end_on_tail) flow = ecc_end_flow;
+      else wait_drain();
+    end
+  endtask
+
+  // Every flit sent has been acknowledged and only the held flow's packets are left. Its later
+  // packets can wait at the crossbar behind its xoff while it is held.
+  task automatic wait_held_only(int flow);
+    longint start = cycle;
+    int idle = 0;
+    while (idle < 16 && cycle < start + RecoveryWait) begin
+      @(posedge clk);
+      if (only_flow_pending(flow) && xbar_packet == null && !xbar_valid &&
+          expect_outstanding == expect_queue[flow].size() && !link_open && !link_valid &&
+          rx_acked >= tx_new)
+        idle++;
+      else idle = 0;
+    end
+    if (idle < 16)
+      tb_error($sformatf("port not quiet behind held flow %0d, %0d of %0d packets stored for it",
+                         flow, expect_queue[flow].size(), expect_outstanding));
+    if (expect_queue[flow].size() == 0)
+      tb_error($sformatf("no packet of held flow %0d stored", flow));
+  endtask
+
+  function automatic string link_order();
+    string text = "";
+    foreach (order_flow[i]) text = {text, $sformatf(" %0d", order_flow[i])};
+    return text;
+  endfunction
+
+  // One release of a held flow with queued packets. Flow 0 sends 1-flit packets to an idle
+  // port, three of them for a requeue, where the first one's charge puts flow 0 back into the
+  // current list, or one for an activation. The packets are first sent alone, which gives the
+  // cycle of that charge (3 before the tail leaves) or of the head transfer, then sent again with
+  // the release write aimed at that cycle.
+  task automatic release_meet(bit requeue, int offset, output bit met);
+    int burst = requeue ? 3 : 1;
+    int held;
+    int earlier;
+    longint start;
+    longint lag;
+    longint aim;
+    met = 1'b0;
+    hold_one_flow(held);
+    if (held == NoPacket) begin
+      tb_error("no flow was held to release");
+      return;
+    end
+    held_flow = held;
+    set_cap(held, BUF_FLITS / 4);
+    for (int i = 0; i < 2; i++) send(held, random_range(1, max_length(4)));
+    wait_held_only(held);
+    reg_check(RegQuarantineFlow, word(held) | 32'h8000_0000, "QUARANTINE_FLOW");
+
+    // timing of the packets alone
+    order_flow.delete();
+    order_length.delete();
+    order_cycle.delete();
+    start = cycle;
+    repeat (burst) send(0, 1);
+    while (order_flow.size() < burst && cycle < start + RecoveryWait) @(posedge clk);
+    if (order_flow.size() < burst) begin
+      tb_error($sformatf("%0d of %0d packets of flow 0 sent", order_flow.size(), burst));
+      return;
+    end
+    lag = requeue ? order_cycle[0] - 3 - start : xbar_head_transfer_cycle + 2 - start;
+    wait_held_only(held);
+
+    // the same packets with the release, applied in the second cycle after pready
+    order_flow.delete();
+    order_length.delete();
+    order_cycle.delete();
+    earlier = requeue ? model.releases_with_requeue() : model.releases_with_activation();
+    start = cycle + 8;
+    aim = start + lag - 2 + longint'(offset);
+    held_flow = NoPacket;
+    fork
+      begin
+        wait_until(start);
+        repeat (burst) send(0, 1);
+      end
+      write_at(aim, RegQuarantineRelease, word(held));
+    join
+    wait_drain();
+    met = (requeue ? model.releases_with_requeue() : model.releases_with_activation()) > earlier;
+    $display("MEASURE release_meet %s offset %0d lag %0d flow %0d met %0b link order%s",
+             requeue ? "requeue" : "activation", offset, lag, held, met, link_order());
+    wait_link_settled();
+    set_cap(held, BUF_FLITS);
+  endtask
+
+  // A release meets a requeue of flow 0 into the current list, then an activation of flow 0. The
+  // released flow goes ahead of the requeued flow and behind the activated one, which the
+  // reference model checks against the link.
+  task automatic test_release_meets_requeue();
+    int offsets[$] = '{0, 0, -1, 1};
+    int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+    model.set_fault_injection(1'b1);
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegCtrl, 1);
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    for (int f = 0; f <= flows; f++) set_quantum(f, QUANTUM_MAX);
+
+    for (int kind = 1; kind >= 0; kind--) begin
+      bit met = 1'b0;
+      for (int attempt = 0; attempt < offsets.size() && !met && errors == 0; attempt++)
+        release_meet(kind[0], offsets[attempt], met);
+    end
+    $display("MEASURE release_meets_requeue %0d releases with a requeue, %0d with an activation",
+             model.releases_with_requeue(), model.releases_with_activation());
+    if (model.releases_with_requeue() == 0)
+      tb_error("no release met a requeue into the current list");
+    if (model.releases_with_activation() == 0)
+      tb_error("no release met an activation into the current list");
+    reg_write(RegCtrl, 0);
+    check_counters();
+  endtask
+
   function automatic void damage_entry(int entry);
     int word_index = random_range(0, NUM_WORDS - 1);
     int first = random_range(0, CodeBits - 1);
@@ -4603,6 +4731,10 @@ module ro_tm_tb;
       "strobe_release": begin
         cycle_limit = 60_000;
         test_strobe_release();
+      end
+      "release_meets_requeue": begin
+        cycle_limit = 400_000;
+        test_release_meets_requeue();
       end
       "scrub_double": begin
         cycle_limit = 40_000;
