@@ -138,8 +138,8 @@ Tests
      - a cap of 0 written by an access that completes in the first cycle allowed after reset:
        xoff low in w+1 and high in w+2, no other xoff, a head sent against it is discarded, the
        cap raised again
-     - fails, known issue: the write gets ``pready`` without ``pslverr`` and has no effect,
-       and a CTRL write at that time is lost as well
+     - passes (the access decode of the registers has no reset, so the setup phase in the last
+       cycle of the synchronized reset is decoded)
    * - ``cap_range``
      - cap writes above ``BUF_FLITS`` or with upper bits set (values that would read as 0 or 1
        if truncated among them) get ``pslverr``, and the cap and xoff stay as they were
