@@ -3027,6 +3027,24 @@ module ro_tm_tb;
     end
   endtask
 
+  // with the link held, the short flow's 1-flit packets gather in one bank and the long flow's
+  // packets fill the other three, until the crossbar has been refused for a while
+  task automatic fill_banks_behind_held_link();
+    int held = 0;
+    rx_hold = 1'b1;
+    send(HeldWriteLongFlow, LINK_CREDITS);
+    while (expect_outstanding != 0 || link_open) @(posedge clk);
+
+    while (held < 20) begin
+      if (xbar_pending.size() < 2) begin
+        send(HeldWriteShortFlow, 1);
+        send(HeldWriteLongFlow, max_length(3));
+      end
+      @(posedge clk);
+      held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
+    end
+  endtask
+
   function automatic bit held_writes_seen();
     return model.heads_behind_held_writes() >= HeldWriteHeads &&
         model.flows_behind_held_writes() >= 2;
@@ -3041,7 +3059,6 @@ module ro_tm_tb;
   // the bank being read and writes are held back. The model counts the heads behind them.
   task automatic test_held_write();
     int others = (NUM_FLOWS < 8) ? NUM_FLOWS - 2 : 6;
-    int held;
     reg_write(RegScrubInterval, 0);
     set_quantum(HeldWriteShortFlow, QUANTUM_MAX);
     for (int f = 1; f < 2 + others; f++) set_quantum(f, QUANTUM_MIN);
@@ -3050,19 +3067,7 @@ module ro_tm_tb;
     for (int round = 0; round < HeldWriteRounds && !held_writes_seen(); round++) begin
       for (int i = 0; i < others; i++) send(2 + i, MAX_PKT_LEN);
       wait_drain();
-      rx_hold = 1'b1;
-      send(HeldWriteLongFlow, LINK_CREDITS);
-      while (expect_outstanding != 0 || link_open) @(posedge clk);
-
-      held = 0;
-      while (held < 20) begin
-        if (xbar_pending.size() < 2) begin
-          send(HeldWriteShortFlow, 1);
-          send(HeldWriteLongFlow, max_length(3));
-        end
-        @(posedge clk);
-        held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
-      end
+      fill_banks_behind_held_link();
       for (int i = 0; i < BANK_DEPTH; i++) send(2 + i % others, random_range(1, max_length(4)));
       while (!crossbar_idle()) begin
         rx_hold = chance(HeldWriteCreditHold);
@@ -3100,7 +3105,6 @@ module ro_tm_tb;
     int others = (NUM_FLOWS < 8) ? NUM_FLOWS - 2 : 6;
     int singles = NUM_FLOWS - 2 - others;
     int next_single = 0;
-    int held;
     reg_write(RegScrubInterval, 0);
     set_quantum(HeldWriteShortFlow, QUANTUM_MAX);
     for (int f = 1; f < NUM_FLOWS; f++) set_quantum(f, QUANTUM_MIN);
@@ -3108,19 +3112,7 @@ module ro_tm_tb;
     xbar_gap_percent = 0;
     for (int round = 0; round < HeldTailRounds; round++) begin
       if (!HeldTailSmall && tail_cases_seen()) break;
-      rx_hold = 1'b1;
-      send(HeldWriteLongFlow, LINK_CREDITS);
-      while (expect_outstanding != 0 || link_open) @(posedge clk);
-
-      held = 0;
-      while (held < 20) begin
-        if (xbar_pending.size() < 2) begin
-          send(HeldWriteShortFlow, 1);
-          send(HeldWriteLongFlow, max_length(3));
-        end
-        @(posedge clk);
-        held = (xbar_valid && !xbar_ready) ? held + 1 : 0;
-      end
+      fill_banks_behind_held_link();
       for (int i = 0; i < BANK_DEPTH; i++) begin
         if (chance(10)) send(HeldWriteShortFlow, 1);
         send(2 + i % others, random_range(1, HeldTailLongest));
