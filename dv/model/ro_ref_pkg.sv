@@ -1228,17 +1228,23 @@ package ro_ref_pkg;
       store_flit(open_packet, stored);
     endfunction
 
+    function bit flow_held(int flow);
+      foreach (branches[b]) if (branches[b].held_since.exists(flow)) return 1;
+      return 0;
+    endfunction
+
     function void accept(ro_ref_packet packet);
       accepted_packets++;
       outstanding_packets++;
       waiting[packet.flow].push_back(packet);
       packet.admitted = 1;
       if (packet.placed) arrivals[packet.arrival_cycle] = packet;
+      // a held flow stays out of scheduling, so its packets have no idle-port latency
       if (outstanding_packets == 1 && credit_view(
               packet.head_cycle
           ) > 0 && window_view(
               packet.head_cycle
-          ) > 0)
+          ) > 0 && !flow_held(packet.flow))
         packet.timed = 1;
       if (!traffic_phi.exists(packet.flow)) begin
         traffic_phi[packet.flow] = quantum_reg[packet.flow];
