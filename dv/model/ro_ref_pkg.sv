@@ -301,6 +301,7 @@ package ro_ref_pkg;
     int releases;
     int release_requeue_meets;
     int release_arrival_meets;
+    int release_postponed;
 
     // arrivals that a window after a tail still holds back, oldest first
     ro_ref_packet due[$];
@@ -342,6 +343,7 @@ package ro_ref_pkg;
       releases = 0;
       release_requeue_meets = 0;
       release_arrival_meets = 0;
+      release_postponed = 0;
       due.delete();
       arriving = null;
       late.delete();
@@ -375,6 +377,7 @@ package ro_ref_pkg;
       other.releases = releases;
       other.release_requeue_meets = release_requeue_meets;
       other.release_arrival_meets = release_arrival_meets;
+      other.release_postponed = release_postponed;
       return other;
     endfunction
 
@@ -480,9 +483,13 @@ package ro_ref_pkg;
     function void apply_release(int cycle);
       int f;
       int list;
-      if (release_due.num() == 0 || cycle < last_release + 2 || activated && requeued) return;
+      if (release_due.num() == 0 || cycle < last_release + 2) return;
       void'(release_due.first(f));
       if (release_due[f] > cycle) return;
+      if (activated && requeued) begin
+        release_postponed++;
+        return;
+      end
       release_due.delete(f);
       held_since.delete(f);
       last_release = cycle;
@@ -3248,6 +3255,14 @@ package ro_ref_pkg;
       return fewest;
     endfunction
 
+    // cycles in which a due release waited because an activation and a requeue took both ports
+    function int releases_postponed();
+      int fewest = branches[0].release_postponed;
+      foreach (branches[b])
+        if (branches[b].release_postponed < fewest) fewest = branches[b].release_postponed;
+      return fewest;
+    endfunction
+
     function string show_late_tested();
       string text = "";
       foreach (late_counts[late]) text = {text, $sformatf(" %0d at +%0d", late_counts[late], late)};
@@ -3311,6 +3326,8 @@ package ro_ref_pkg;
           poison_ends, ecc_ends, stall_ends, held_checks);
       $display("ro_ref_model: %0d releases, %0d with a requeue and %0d with an activation into their list",
                branches[0].releases, releases_with_requeue(), releases_with_activation());
+      $display("ro_ref_model: %0d cycles in which a due release waited for a list port",
+               releases_postponed());
       $display("ro_ref_model: %0d errors", errors);
     endfunction
   endclass
