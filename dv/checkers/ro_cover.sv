@@ -55,6 +55,10 @@ module ro_cover
     input credit_t                    charge_credit_before_s2,
     input logic                       csr_sched_quantum_write_valid,
     input flow_t                      csr_sched_quantum_write_flow,
+    input logic                       csr_sched_release_valid,
+    input flow_t                      csr_sched_release_flow,
+    input logic                       ebrr_flowtab_release_valid_s2,
+    input flow_t                      ebrr_flowtab_release_flow_s2,
 
     // error log inputs
     input logic        ing_guard_err_valid,
@@ -284,6 +288,50 @@ module ro_cover
 
   assign reset_open = rst_n && xbar_ready && !ready_seen_q;
 
+  // held flows and the releases written for them, due two cycles after the write
+  logic [NUM_FLOWS-1:0] held_q;
+  logic [NUM_FLOWS-1:0] release_asked_q;
+  logic [NUM_FLOWS-1:0] release_due_q;
+  logic release_done_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      held_q <= '0;
+      release_asked_q <= '0;
+      release_due_q <= '0;
+      release_done_q <= 1'b0;
+    end else begin
+      release_done_q <= ebrr_flowtab_release_valid_s2;
+      release_due_q  <= release_due_q | release_asked_q;
+      if (csr_sched_release_valid && held_q[csr_sched_release_flow]) begin
+        release_asked_q[csr_sched_release_flow] <= 1'b1;
+      end
+      if (ebrr_flowtab_charge_valid_s2 && fbuf_pkt_end_s3.ecc_error && cfg.quarantine_hold) begin
+        held_q[ebrr_flowtab_charge_flow_s2] <= 1'b1;
+      end
+      if (ebrr_flowtab_release_valid_s2) begin
+        held_q[ebrr_flowtab_release_flow_s2] <= 1'b0;
+        release_asked_q[ebrr_flowtab_release_flow_s2] <= 1'b0;
+        release_due_q[ebrr_flowtab_release_flow_s2] <= 1'b0;
+      end
+    end
+  end
+
+  // lists by their distance from RC
+  logic [NUM_LISTS-1:0] occupied_from_rc;
+
+  assign occupied_from_rc = NUM_LISTS'({alist_ebrr_occupied, alist_ebrr_occupied} >>
+                                       ebrr_flowtab_round[LIST_W-1:0]);
+
+  // hits of the quarantine meetings, read by the tests that aim at them
+  int release_postponed_hits;
+  int ecc_end_far_hits;
+
+  initial begin
+    release_postponed_hits = 0;
+    ecc_end_far_hits = 0;
+  end
+
   // requirements' corner cases
   c_credit_zero :
   cover property (charge_counted_s2 && charge_credit_before_s2 == credit_t'(fbuf_pkt_end_s3.len));
@@ -336,6 +384,21 @@ module ro_cover
   cover property (csr_guard_log_pop && source_reports != '0);
   c_meet_log_two :
   cover property ($countones(source_reports) >= 2);
+
+  // quarantine meetings
+  c_release_postponed :
+  cover property (|release_due_q && !release_done_q && !ebrr_flowtab_release_valid_s2 &&
+                  ebrr_alist_activate_valid_s2 && ebrr_alist_requeue_valid_s2)
+    release_postponed_hits++;
+  c_ecc_end_far_list :
+  cover property (fbuf_pkt_end_valid_s3 && fbuf_pkt_end_s3.ecc_error && !read_pipe_q[0] &&
+                  !ebrr_alist_activate_valid_s2 && ebrr_alist_requeue_valid_s2 &&
+                  ebrr_alist_requeue_flow_s2 == ebrr_flowtab_charge_flow_s2 &&
+                  ebrr_alist_requeue_list_s2 == ebrr_flowtab_round[LIST_W-1:0] &&
+                  ebrr_flowtab_select_valid_s2 &&
+                  ebrr_flowtab_select_flow_s2 == ebrr_flowtab_charge_flow_s2 &&
+                  occupied_from_rc[1:0] == '0 && occupied_from_rc != '0)
+    ecc_end_far_hits++;
 
   // link requests that meet
   c_link_ack_timer :
@@ -478,6 +541,10 @@ bind ro_tm ro_cover u_cover (
     .charge_credit_before_s2       (u_ebrr.credit_s2),
     .csr_sched_quantum_write_valid (csr_sched_quantum_write_valid),
     .csr_sched_quantum_write_flow  (csr_sched_quantum_write_flow),
+    .csr_sched_release_valid       (csr_sched_release_valid),
+    .csr_sched_release_flow        (csr_sched_release_flow),
+    .ebrr_flowtab_release_valid_s2 (ebrr_flowtab_release_valid_s2),
+    .ebrr_flowtab_release_flow_s2  (ebrr_flowtab_release_flow_s2),
     .ing_guard_err_valid           (ing_guard_err_valid),
     .ing_guard_err                 (ing_guard_err),
     .fbuf_guard_err_valid          (fbuf_guard_err_valid),
