@@ -784,7 +784,8 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
 The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
 ``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),
 ``flowtab_parity`` (8), ``stall_timeout`` (9), ``ack`` and ``random`` (10), ``random_link`` and
-``nak_limit`` (11 to 13) and ``xoff`` (15). Type 7 is not used. Type 14 (accounting) is waived.
+``nak_limit`` (11 to 13) and ``xoff`` (15). Type 7 is not used. Type 14 (accounting) is waived
+at the top level and reported in the guard unit test (``tb_guard``).
 
 One point is waived, with the test that would hit it:
 
@@ -797,7 +798,9 @@ One point is waived, with the test that would hit it:
    * - ``c_error_accounting``
      - the balance breaks only after a fault in the buffer's counters or links. The testbench
        places faults only in the buffer data, replay copy and flow table credit and phi RAMs,
-       which leave the balance intact (the accounting proof covers the balance)
+       which leave the balance intact. The bounded accounting proof of ``make formal`` shows
+       the balance for 18 cycles from reset, and ``tb_guard`` drives an imbalance into the
+       guard's count inputs and checks the log entry, the fatal flag and the interrupt
      - a top-level test with a fault hook on the buffer's free count or links
 
 Not covered
