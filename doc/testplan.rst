@@ -353,6 +353,23 @@ Tests
      - the same with a damaged phi found at the selection instead of the double-bit error: the
        whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow
      - passes (as ``ecc_far_list``)
+   * - ``ecc_end_far_list``
+     - the case of ``ecc_far_list`` for every d from 2 that a charge of k flits can reach, with
+       the double-bit end on flit k itself: credits are returned for exactly the reads up to
+       flit k, so flit k + 1 is not read in the cycle after it (see "Fresh ends ahead of a far
+       list"). A's first packet must leave k flits long, the model must count the case for each
+       d, and ``c_ecc_end_far_list`` must be hit
+     - passes (one case at each d from 2 to 7 at full size and d = 2 at the proof size, seeds 1
+       to 4, ``make test-sim``)
+   * - ``release_postponed``
+     - with CTRL.QUARANTINE_HOLD set, the release of a held flow falls due in a cycle in which the
+       head of an idle flow arrives and flow 0 is charged for a 1-flit packet with another one
+       queued (see "Release postponed by both list ports"). The model must count a due release
+       that waits, the link must show the arriving flow, one packet of flow 0 and then the held
+       flow, and ``c_release_postponed`` must be hit. Each attempt starts from a reset, and up to
+       eight are made
+     - passes (met at the first attempt at full size, seeds 1 to 4, and at the first to third
+       attempt at the proof size, ``make test-sim``)
 
 Fresh ends ahead of a far list
 ------------------------------
@@ -369,8 +386,8 @@ list RC + d or later. An implementation that chose the next flow from the credit
 the forced k = 0 would then serve B first.
 
 At full size (phi = 19) the damaged flit is flit 100, so A is charged for 101 flits, or a later
-flit where d needs a larger charge. Flit k + 1 was read in the cycle after flit k in every run so
-far, so the end at flit k itself is not checked here. With d = 3, B's first packet has 60 flits,
+flit where d needs a larger charge. In these two tests flit k + 1 is read in the cycle after flit k,
+so the packet ends at flit k + 1. With d = 3, B's first packet has 60 flits,
 which is the case of the design review of the scheduler. For d = 7 both flows first send
 phi - 1 flits, so that they start with C = 1. At the proof size (phi = 2, L = 4) the damaged flit
 is flit 2 of 4 and A starts with C = 1 for d = 2. One charge moves a flow at most
@@ -384,6 +401,38 @@ order. The damaged flit's buffer entry is found by watching the write ports (``c
 ``addr`` and ``wdata``) of the four bank RAM models at the falling edge for that flit's data. The
 phi word is damaged through ``dut.u_flowtab.u_phi_ram`` while A waits in its list, after its
 activation has written the word.
+
+``ecc_end_far_list`` ends A's packet at the damaged flit itself. Once the blocker has used up
+the link credits, the receiver model keeps every returned credit back and lets through exactly
+as many as there are reads up to flit k (the blocker's unread flits, B's first packet and k flits
+of A), one after another from the oldest. The read engine then has no credit in the cycle after
+flit k, and the other credits are returned 16 cycles after the end has left. The charge that the
+fresh quantum replaces is then for k flits, so at full size k is 100 for d from 2 to 5 and 114 for
+d = 6, and A starts with C = 1 and k = 115 for d = 7. At the proof size A starts with C = 1 and
+k = 3, the last flit before the tail, which reaches d = 2. The end on flit k is tested only at
+d of 2 or more, as the case of d = 1 needs no forced k = 0 to put A first.
+
+Release postponed by both list ports
+------------------------------------
+
+A release that falls due in a cycle in which an arrival activates an idle flow and a charge
+requeues a backlogged flow waits for the next cycle with a free list port. ``release_postponed``
+builds that cycle after a reset and a hold taken as in ``release_meets_requeue``. Flow 0 then
+sends ``LINK_CREDITS`` + 3 one-flit packets while the receiver model keeps every returned credit
+back, so the port sends ``LINK_CREDITS`` of them and waits with flow 0's next packet selected.
+One credit is returned, and the cycle of the read that it allows is taken from the link, 3 cycles
+before the flit leaves. A second credit is placed so that the next read falls in a chosen cycle
+m, in which flow 0 is charged with one packet still queued. The head of an unused flow X is
+transferred in cycle m - 2 and the release write completes in cycle m - 2, so the arrival and the
+due release both reach the scheduler in m. Every flow has ``QUANTUM_MAX`` as quantum, so the
+charge leaves flow 0 in the current list, and X is fresh. By the specification X is placed ahead
+of flow 0 in the current list in cycle m and selected, and the released flow is appended behind
+flow 0 in cycle m + 1, so the link shows X, one packet of flow 0 and then the held flow. A release
+applied in m would have put the held flow between X and flow 0.
+
+At the proof size the held flow's packets can take up to 12 of the 16 entries. An attempt whose
+held flow holds more than ``BUF_FLITS`` - ``MAX_PKT_LEN`` - 3 flits leaves no room for flow 0's
+queued packets and X's head, so it is dropped and the test starts again from a reset.
 
 Held writes at the proof size
 -----------------------------
@@ -635,8 +684,8 @@ times. The specification does not give the order of banks in the logged address,
 accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
-``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``recovery`` and the
-``ecc_double`` tests) it is told so, and then accepts an early end that no port event explains.
+``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``release_postponed``,
+``recovery``, the far-list tests and the ``ecc_double`` tests) it is told so, and then accepts an early end that no port event explains.
 The testbench also checks early ends itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
@@ -763,6 +812,19 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
    * - ``c_error_<type>``
      - a report of that type to the error log, one point for each of the 15 types
      - see below
+   * - ``c_release_postponed``
+     - a release that is due and not applied while ``ebrr_alist_activate_valid_s2`` and
+       ``ebrr_alist_requeue_valid_s2`` are both high. The release is due from the second cycle
+       after ``csr_sched_release_valid`` for a flow held by an end with ``ecc_error`` under
+       CTRL.QUARANTINE_HOLD, until ``ebrr_flowtab_release_valid_s2`` for that flow, and not in
+       the cycle after another release
+     - ``release_postponed``
+   * - ``c_ecc_end_far_list``
+     - a packet end with ``ecc_error`` and no read (``fbuf_egr_read_issue_s3``) in the cycle
+       before it, whose flow is requeued into the current list and selected in that cycle with no
+       activation, while the current list and the next one are empty and a later list is occupied
+       (``alist_ebrr_occupied``)
+     - ``ecc_end_far_list``
    * - ``c_reset_first_xbar``
      - a crossbar transfer in the first cycle with ``xbar_ready`` high after ``rst_n`` rose
      - ``reset_first``, ``reset_traffic``
@@ -780,6 +842,10 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - a selection from list i (``ebrr_alist_dequeue_list_s2``) without (``arrival[0]``) and
        with (``arrival[1]``) an activation into that list in the same cycle, for each list i
      - ``fairness``, ``random`` and others
+
+``ro_cover`` counts the hits of ``c_release_postponed`` and ``c_ecc_end_far_list`` in
+``release_postponed_hits`` and ``ecc_end_far_hits``. The tests that aim at these meetings read
+the counts at the end and fail when they are 0, so the meeting is checked in the simulator too.
 
 The error types are reported by ``parity`` (1), ``overlength`` (2), ``missing_tail`` (3),
 ``headless`` (4), ``ecc_single`` and ``scrub`` (5), the ``ecc_double`` tests (6),

@@ -4601,6 +4601,305 @@ module ro_tm_tb;
     end
   endtask
 
+  // credits returned later than any test runs, until the test dates them
+  localparam int CreditParked = 1_000_000;
+
+  // flows of release_postponed: Y is read from a backlog of 1-flit packets, X arrives idle
+  localparam int PostponeY = 0;
+  localparam int PostponeFillFlows = (NUM_FLOWS < 8) ? 2 : 8;
+  localparam int PostponeX = PostponeFillFlows + 1;
+  // Y's packets after the credits are used up: one to time a read, one charged in the meeting and
+  // one left queued behind it
+  localparam int PostponeBacklog = 3;
+
+  // One release of a held flow H, due in the cycle in which X's head arrives at the scheduler while
+  // Y is charged for a 1-flit packet and requeued. The release must wait for the next cycle with a
+  // free list port. X leads the current list with Y behind it and H goes in behind Y, so exactly
+  // one packet of Y leaves between X and H. Y is held on parked credits with its next packet
+  // selected, and one credit is returned at a time. The first return times the read that follows a
+  // return, and the second is placed so that Y's read meets the arrival and the release.
+  task automatic postponed_release_attempt(output bit met);
+    int held = NoPacket;
+    int earlier;
+    int x_at;
+    int h_at;
+    longint sent_before;
+    longint credit_cycle;
+    longint read_lag;
+    longint meet_cycle;
+    longint held_stored;
+    longint limit;
+    met = 1'b0;
+
+    // a clean start, every flow stale
+    reset_port(2);
+    xbar_pending.delete();
+    for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
+    wait_port_ready();
+    reg_write(RegScrubInterval, 0);
+    reg_write(RegCtrl, 1);
+    for (int f = 0; f <= PostponeX; f++) set_quantum(f, QUANTUM_MAX);
+
+    // a held flow with a packet queued
+    for (int attempt = 0; attempt < 10 && held == NoPacket; attempt++) begin
+      int seen = ecc_ends_seen;
+      ecc_double_hit(1, PostponeFillFlows, 6, "");
+      if (ecc_ends_seen == seen) return;
+      if (!ecc_end_on_tail) held = ecc_end_flow;
+      else wait_drain();
+    end
+    if (held == NoPacket) begin
+      tb_error("no flow was held to release");
+      return;
+    end
+    held_flow = held;
+    set_cap(held, BUF_FLITS / 4);
+    while (!only_flow_pending(held) || expect_outstanding != expect_queue[held].size() || link_open)
+      @(posedge clk);
+    if (expect_queue[held].size() == 0) send(held, 1);
+    wait_held_only(held);
+    reg_check(RegQuarantineFlow, word(held) | 32'h8000_0000, "QUARANTINE_FLOW");
+    while (rx_credit_due.size() != 0 || rx_outstanding != 0) @(posedge clk);
+    held_stored = held_flits(held);
+
+    // At the proof size the held packets can leave too little room for Y's backlog and X's head.
+    if (held_stored + PostponeBacklog + MAX_PKT_LEN > BUF_FLITS) begin
+      $display("MEASURE release_postponed flow %0d holds %0d flits, no room for the meeting", held,
+               held_stored);
+      held_flow = NoPacket;
+      return;
+    end
+
+    // Y uses up every credit and waits with its next packet selected
+    order_flow.delete();
+    order_length.delete();
+    order_cycle.delete();
+    earlier = model.releases_postponed();
+    sent_before = rx_flits;
+    rx_credit_delay = CreditParked;
+    repeat (LINK_CREDITS + PostponeBacklog) send(PostponeY, 1);
+    limit = cycle + RecoveryWait;
+    while (!(only_flow_pending(held) && rx_acked >= tx_new) && cycle < limit) @(posedge clk);
+    wait_cycles(8);
+    if (rx_flits - sent_before != longint'(LINK_CREDITS))
+      tb_error($sformatf("%0d flits sent on %0d credits", rx_flits - sent_before, LINK_CREDITS));
+
+    // the read that follows a credit return
+    credit_cycle = cycle + 4;
+    rx_credit_due[0] = credit_cycle;
+    while (order_flow.size() <= LINK_CREDITS && cycle < credit_cycle + 40) @(posedge clk);
+    if (order_flow.size() <= LINK_CREDITS) begin
+      tb_error("no flit left on a returned credit");
+      rx_credit_delay = 1;
+      return;
+    end
+    read_lag = order_cycle[LINK_CREDITS] - 3 - credit_cycle;
+
+    // the meeting, with X's head and the release write completing 2 cycles ahead of it
+    meet_cycle = cycle + 12;
+    rx_credit_due[0] = meet_cycle - read_lag;
+    held_flow = NoPacket;
+    fork
+      begin
+        wait_until(meet_cycle - 4);
+        send(PostponeX, 1);
+      end
+      write_at(meet_cycle - 2, RegQuarantineRelease, word(held));
+    join
+    wait_cycles(8);
+    if (xbar_head_transfer_cycle != meet_cycle - 2)
+      $display("%0d head of flow %0d transferred in cycle %0d, planned for %0d", cycle, PostponeX,
+               xbar_head_transfer_cycle, meet_cycle - 2);
+    foreach (rx_credit_due[i]) rx_credit_due[i] = cycle;
+    rx_credit_delay = 1;
+    reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+    wait_drain();
+    met = model.releases_postponed() > earlier;
+
+    // X, one packet of Y, then H
+    x_at = order_find(PostponeX, 0);
+    h_at = order_find(held, 0);
+    $display("MEASURE release_postponed flow %0d held %0d flits, read lag %0d, met %0b, from X: %s",
+             held, held_stored, read_lag, met, flows_since((x_at > 2) ? x_at - 2 : 0));
+    if (met && (x_at == NoPacket || h_at != x_at + 2 || order_flow[x_at+1] != PostponeY))
+      tb_error($sformatf("flow %0d released in the cycle of the arrival of flow %0d: link order%s",
+                         held, PostponeX, link_order()));
+    if (expect_queue[held].size() != 0)
+      tb_error($sformatf("%0d packets of the released flow %0d never left",
+                         expect_queue[held].size(), held));
+    wait_link_settled();
+    set_cap(held, BUF_FLITS);
+  endtask
+
+  // A release due in a cycle in which an arrival activates an idle flow and a charge requeues a
+  // backlogged one waits for a free list port. The reference model counts the cycles in which a
+  // due release waits and checks the link order that follows.
+  task automatic test_release_postponed();
+    bit met = 1'b0;
+    model.set_fault_injection(1'b1);
+    rx_ack_interval = 1;
+    for (int attempt = 0; attempt < 8 && !met && errors == 0; attempt++)
+      postponed_release_attempt(met);
+    $display("MEASURE release_postponed %0d cycles with a due release waiting, cover point hit %0d",
+             model.releases_postponed(), dut.u_cover.release_postponed_hits);
+    if (!met) tb_error("no due release met an activation and a requeue in its cycle");
+    if (dut.u_cover.release_postponed_hits == 0)
+      tb_error("cover point c_release_postponed not hit");
+    reg_write(RegCtrl, 0);
+    check_counters();
+  endtask
+
+  // As far_list_attempt, with flit k of A's first packet damaged and credits for exactly the reads
+  // up to flit k, so flit k + 1 is not read in the cycle after flit k and flit k ends the packet.
+  // The charge for k flits would send A at least as far as B.
+  task automatic ecc_end_far_attempt(int distance, output bit at_flit);
+    int quantum = QUANTUM_MIN;
+    int credit_b = (distance * quantum <= MAX_PKT_LEN) ? quantum : 1;
+    int length_b = credit_b + (distance - 1) * quantum + 3;
+    int credit_a = quantum;
+    int fault_flit = FarFaultFlit;
+    int blocker_length = (LINK_CREDITS < MAX_PKT_LEN) ? LINK_CREDITS + MAX_PKT_LEN / 4 :
+        MAX_PKT_LEN;
+    int first_order;
+    int a_at = NoPacket;
+    int ends_before = ecc_ends_seen;
+    int reads;
+    longint sent_before;
+    longint limit;
+    tb_packet packet_a;
+    at_flit = 1'b0;
+
+    if (length_b > credit_b + distance * quantum - 1) length_b = credit_b + distance * quantum - 1;
+    if (length_b > MAX_PKT_LEN) length_b = MAX_PKT_LEN;
+    while (fault_flit < MAX_PKT_LEN - 1 && charge_rounds(credit_a, fault_flit, quantum) < distance)
+      fault_flit++;
+    if (charge_rounds(credit_a, fault_flit, quantum) < distance) begin
+      credit_a = 1;
+      fault_flit = FarFaultFlit;
+      while (fault_flit < MAX_PKT_LEN - 1 &&
+             charge_rounds(credit_a, fault_flit, quantum) < distance)
+        fault_flit++;
+    end
+    if (charge_rounds(credit_b, length_b, quantum) != distance ||
+        charge_rounds(credit_a, fault_flit, quantum) < distance)
+      tb_error($sformatf("B's %0d flits from C %0d or A's %0d from C %0d do not reach list RC+%0d",
+                         length_b, credit_b, fault_flit, credit_a, distance));
+
+    // a clean start, and RC moved on by a random number of rounds
+    reset_port(2);
+    xbar_pending.delete();
+    for (int f = 0; f < NUM_FLOWS; f++) xbar_flow_pending[f] = 0;
+    wait_port_ready();
+    reg_write(RegScrubInterval, 0);
+    set_quantum(FarA, quantum);
+    set_quantum(FarB, quantum);
+    set_quantum(FarAdvance, quantum);
+    if (chance(50)) begin
+      send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
+      send(FarAdvance, 1);
+      wait_drain();
+    end
+    if (credit_b == 1) send(FarB, quantum - 1);
+    if (credit_a == 1) send(FarA, quantum - 1);
+    wait_drain();
+    while (rx_credit_due.size() != 0 || rx_outstanding != 0) @(posedge clk);
+
+    // the blocker takes every credit, B and A queue behind it
+    first_order = order_flow.size();
+    sent_before = rx_flits;
+    freeze_link(FarBlocker);
+    packet_a = new_packet(FarA, MAX_PKT_LEN);
+    send(FarB, length_b);
+    queue_packet(packet_a);
+    send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+    send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+    watch_data  = packet_a.data[fault_flit-1];
+    watch_entry = -1;
+    watch_armed = 1'b1;
+    wait_crossbar_idle();
+    wait_cycles(8);
+    if (rx_flits - sent_before != longint'(LINK_CREDITS))
+      tb_error($sformatf("%0d flits of the blocker sent on %0d credits", rx_flits - sent_before,
+                         LINK_CREDITS));
+    if (watch_entry < 0) begin
+      tb_error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
+      watch_armed = 1'b0;
+    end else begin
+      int word_index = random_range(0, NUM_WORDS - 1);
+      int first = random_range(0, CodeBits - 1);
+      int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+      flip_ram_bit(watch_entry, code_bit(word_index, first));
+      flip_ram_bit(watch_entry, code_bit(word_index, second));
+      flips_done++;
+      model.note_double_fault();
+      ecc_ends_allowed = 1;
+    end
+    reads = blocker_length - int'(rx_flits - sent_before) + length_b + fault_flit;
+    $display("%0d far list RC+%0d: B sends %0d from C %0d, A flit %0d damaged from C %0d, %0d read",
+             cycle, distance, length_b, credit_b, fault_flit, credit_a, reads);
+
+    // Credits are released one by one from the front of the receiver's queue, for exactly the
+    // reads up to the damaged flit. Those of later flits stay parked until the end has left.
+    limit = cycle + RecoveryWait;
+    rx_credit_delay = CreditParked;
+    foreach (rx_credit_due[i]) rx_credit_due[i] = cycle + longint'(CreditParked);
+    rx_hold = 1'b0;
+    while (reads > 0 && cycle < limit) begin
+      foreach (rx_credit_due[i]) begin
+        if (reads > 0 && rx_credit_due[i] > cycle + longint'(CreditParked / 2)) begin
+          rx_credit_due[i] = cycle;
+          reads--;
+        end
+      end
+      @(posedge clk);
+    end
+    while (ecc_ends_seen == ends_before && cycle < limit) @(posedge clk);
+    wait_cycles(16);
+    foreach (rx_credit_due[i]) rx_credit_due[i] = cycle;
+    rx_credit_delay = 1;
+
+    wait_drain();
+    while (ecc_end_next) @(posedge clk);
+    ecc_ends_allowed = 0;
+    wait_link_settled();
+    for (int i = first_order; i < order_flow.size() && a_at == NoPacket; i++)
+      if (order_flow[i] == FarA) a_at = i;
+    at_flit = a_at != NoPacket && order_length[a_at] == fault_flit;
+    $display("MEASURE ecc_end_far_list RC+%0d packets flow/length: %s", distance,
+             flows_since(first_order));
+    if (ecc_ends_seen == ends_before)
+      tb_error($sformatf("no packet ended by the double-bit error for list RC+%0d", distance));
+    else if (!at_flit)
+      tb_error($sformatf("flow %0d's packet ended after %0d flits, not at damaged flit %0d", FarA,
+                         a_at == NoPacket ? 0 : order_length[a_at], fault_flit));
+    find_log_entry(ERR_ECC_UNCORRECTABLE, FarA);
+    check_counters();
+  endtask
+
+  // every distance of two or more lists that one charge can reach, at least once each
+  task automatic test_ecc_end_far_list();
+    int farthest = 1 + (MAX_PKT_LEN - 2) / QUANTUM_MIN;
+    model.set_fault_injection(1'b1);
+    if (farthest > NUM_LISTS - 1) farthest = NUM_LISTS - 1;
+    rx_credit_delay = 1;
+    rx_ack_interval = 1;
+    for (int distance = 2; distance <= farthest; distance++) begin
+      int found = model.far_end_count(distance);
+      bit at_flit = 1'b0;
+      for (int attempt = 0;
+           attempt < FarAttempts && !(at_flit && model.far_end_count(distance) > found);
+           attempt++)
+        ecc_end_far_attempt(distance, at_flit);
+      $display("MEASURE ecc_end_far_list RC+%0d cases %0d: %s", distance,
+               model.far_end_count(distance) - found, model.far_end_text);
+      if (model.far_end_count(distance) == found)
+        tb_error($sformatf("no end at the damaged flit with the next list at RC+%0d in %0d tries",
+                           distance, FarAttempts));
+    end
+    $display("MEASURE ecc_end_far_list cover point hit %0d times", dut.u_cover.ecc_end_far_hits);
+    if (dut.u_cover.ecc_end_far_hits == 0) tb_error("cover point c_ecc_end_far_list not hit");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -4930,6 +5229,14 @@ module ro_tm_tb;
       "ecc_far_list", "phi_far_list": begin
         cycle_limit = 200_000;
         test_far_list(test_name == "phi_far_list");
+      end
+      "release_postponed": begin
+        cycle_limit = 400_000;
+        test_release_postponed();
+      end
+      "ecc_end_far_list": begin
+        cycle_limit = 200_000;
+        test_ecc_end_far_list();
       end
       default: tb_error($sformatf("no test named %s", test_name));
     endcase
