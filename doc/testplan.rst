@@ -354,12 +354,12 @@ Tests
        whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow
      - passes (as ``ecc_far_list``)
    * - ``ecc_end_far_list``
-     - the case of ``ecc_far_list`` for every d from 2 that a charge of k flits can reach, with
-       the double-bit end on flit k itself: credits are returned for exactly the reads up to
-       flit k, so flit k + 1 is not read in the cycle after it (see "Fresh ends ahead of a far
-       list"). A's first packet must leave k flits long, the model must count the case for each
-       d, and ``c_ecc_end_far_list`` must be hit
-     - passes (one case at each d from 2 to 7 at full size and d = 2 at the proof size, seeds 1
+     - the case of ``ecc_far_list`` for every d that a charge of k flits can reach, with the
+       double-bit end on flit k itself: credits are returned for exactly the reads up to flit k,
+       so flit k + 1 is not read in the cycle after it (see "Fresh ends ahead of a far list").
+       A's first packet must leave k flits long, the model must count the case for each d, and
+       ``c_ecc_end_far_list`` (d of 2 or more) must be hit
+     - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds 1
        to 4, ``make test-sim``)
    * - ``release_postponed``
      - with CTRL.QUARANTINE_HOLD set, the release of a held flow falls due in a cycle in which the
@@ -407,10 +407,9 @@ the link credits, the receiver model keeps every returned credit back and lets t
 as many as there are reads up to flit k (the blocker's unread flits, B's first packet and k flits
 of A), one after another from the oldest. The read engine then has no credit in the cycle after
 flit k, and the other credits are returned 16 cycles after the end has left. The charge that the
-fresh quantum replaces is then for k flits, so at full size k is 100 for d from 2 to 5 and 114 for
-d = 6, and A starts with C = 1 and k = 115 for d = 7. At the proof size A starts with C = 1 and
-k = 3, the last flit before the tail, which reaches d = 2. The end on flit k is tested only at
-d of 2 or more, as the case of d = 1 needs no forced k = 0 to put A first.
+fresh quantum replaces is then for k flits, so at full size k is 100 for d from 1 to 5 and 114 for
+d = 6, and A starts with C = 1 and k = 115 for d = 7. At the proof size k is 2 for d = 1, and for
+d = 2 A starts with C = 1 and k is 3, the last flit before the tail.
 
 Release postponed by both list ports
 ------------------------------------
@@ -685,8 +684,9 @@ accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``release_postponed``,
-``recovery``, the far-list tests and the ``ecc_double`` tests) it is told so, and then accepts an early end that no port event explains.
-The testbench also checks early ends itself and accepts them only where
+``recovery``, the far-list tests and the ``ecc_double`` tests) it is told so, and then accepts an
+early end that no port event explains. The testbench also checks early ends itself and accepts
+them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1

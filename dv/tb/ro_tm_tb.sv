@@ -4876,14 +4876,14 @@ module ro_tm_tb;
     check_counters();
   endtask
 
-  // every distance of two or more lists that one charge can reach, at least once each
+  // every distance that one charge of k flits can reach, at least once each
   task automatic test_ecc_end_far_list();
     int farthest = 1 + (MAX_PKT_LEN - 2) / QUANTUM_MIN;
     model.set_fault_injection(1'b1);
     if (farthest > NUM_LISTS - 1) farthest = NUM_LISTS - 1;
     rx_credit_delay = 1;
     rx_ack_interval = 1;
-    for (int distance = 2; distance <= farthest; distance++) begin
+    for (int distance = 1; distance <= farthest; distance++) begin
       int found = model.far_end_count(distance);
       bit at_flit = 1'b0;
       for (int attempt = 0;
