@@ -299,6 +299,62 @@ in the list pick at the credit edges it tried.
      - The lookup is made in the cycle in which the head's write goes ahead, and the plan says so.
      - ``a_arrival_idle`` in the scheduler checker; ``make formal`` (``lists``)
 
+Review of the intake counts
+---------------------------
+
+The per-flow flit counts were moved off the path from the egress read permission through the
+buffer's write stall into ``xbar_xoff``. The plan counts a tail from its transfer and applies the
+packet end and the abort one cycle late from a register. It was reviewed before its RTL by working
+cases through the plan, the specification and the microarchitecture. The review found no fault
+for a write stalled by the last bank with free entries, the read permission dropping in that
+cycle, a cap write meeting a count update, the xoff lag, an early end and a reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - The first plan counted a tail when it first asked for its write. An over-length cut flit
+       was not named as a tail, and the specification judged the cut in the cycle the flit is
+       stored, so a register write while the flit was held could turn a counted tail into a body
+       flit and leave the count too high.
+     - high
+     - The count takes the transfer's classification, in which the cut is decided and kept with
+       the flit. The specification now judges over-length in the cycle of the transfer, as the
+       RTL and the reference model always did.
+     - ``overlength``; ingress unit test (cut cases)
+   * - A tail behind a held write, or a 1-flit head behind a missing tail whose stomp flit was
+       held, was counted after t+3. This held before the change.
+     - high
+     - The tail is counted in the cycle after its transfer, so it is seen in t+2, and a 1-flit
+       head that comes with a stomp flit in t+3.
+     - ingress unit test (held tail, stomp with a 1-flit head); ``held_write``, ``held_tail``,
+       ``missing_tail``
+   * - The plan did not show that the change closes the failing paths, and two synthesis seeds
+       had no results.
+     - medium
+     - All four seeds were measured before the change and the failing endpoints named. The
+       endpoints that still follow the write stall were above +401 ps in every seed.
+     - ``make synth`` at three seeds after the change
+   * - The worked case of a head at the admission reserve cannot occur at the proof size.
+     - low
+     - Worked at full size. At the proof size ``BANK_DEPTH`` equals ``MAX_PKT_LEN``, so no head
+       admitted at the reserve can be held on its own write there.
+     - ``held_write`` (full size)
+   * - The specification still said that a stomp closing an open packet first adds the stored
+       flits, which does not hold once the packet's tail was counted at its transfer.
+     - low
+     - The sentence now gives both cases.
+     - ``ecc_double_arriving``, ``stall_timeout``; ingress unit test (abort cases)
+   * - The plan moved the expected cycles of passing ingress unit checks to the new RTL.
+     - low
+     - The checks accept the window that the specification gives (an end uncounted within three
+       cycles of its read, a new cap from w+2), instead of one cycle.
+     - ingress unit test
+
 Open points before release
 --------------------------
 

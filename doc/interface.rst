@@ -170,11 +170,12 @@ before the flit leaves on the link), so the decision for a flit transferred in c
 entries read up to cycle t-1.
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least CAP[f] flits in the buffer. A flow's
-count grows by the packet's stored length when its tail is stored. It shrinks by the flits of an
-ended packet that the port frees without sending, when they are freed, and by the packet's sent
-length when its tail is read for the link. A tail transferred in cycle t is counted in
-``xbar_xoff`` from cycle t+3 at the latest, and a tail that leaves on the link in cycle u is
-uncounted from cycle u at the latest.
+count grows by the packet's stored length once its tail is transferred, or the head that ends it
+with a missing tail. It shrinks by the flits of an ended packet that the port frees without
+sending, when they are freed, and by the packet's sent length when its tail is read for the link.
+A tail transferred in cycle t is counted in ``xbar_xoff`` from cycle t+3 at the latest, also when
+its buffer write is held back, and a tail that leaves on the link in cycle u is uncounted from
+cycle u at the latest.
 
 Every flow has its own cap in the CAP window (see "Registers"), ``BUF_FLITS`` after reset, so a
 flow is held back only when it holds the whole buffer. A cap written by an access with ``pready``
@@ -499,7 +500,7 @@ arrives while the rest of a discarded or cut packet is being dropped also counts
 and no stomp flit is written because that packet has already ended in the buffer. Counters of
 discards count packets, except ``discard_headless``, which counts flits. Parity is checked on
 stored flits only. Over-length is judged against the MAX_PKT_LEN register as it stands in the
-cycle each flit is stored, so the register should be written while no packet is open.
+cycle each flit is transferred, so the register should be written while no packet is open.
 
 .. list-table::
    :header-rows: 1
@@ -600,8 +601,9 @@ charged for the flits it sent, the ending flit included, except after a double-b
   credit and a window slot like any flit. A stall caused by missing credits, a full window or a
   running replay never fires the watchdog, so a blocked link holds the packet. Counted
   ``stall_timeout``, logged.
-* When a stomp closes a packet that is still open at intake, the flow's count first takes the
-  flits stored so far, then loses the flits released. The later flits of that packet are discarded
+* When a stomp closes a packet that is still open at intake, the flow's count ends up with the
+  flits stored so far less the flits released. If the packet's tail was transferred before the
+  stomp, the count held the whole packet until then. The later flits of that packet are discarded
   at intake and change no count.
 
 The added flit of the stall watchdog is not a stored flit, so it does not count in ``flit_in`` or
