@@ -308,6 +308,9 @@ packet end and the abort one cycle late from a register. It was reviewed before 
 cases through the plan, the specification and the microarchitecture. The review found no fault
 for a write stalled by the last bank with free entries, the read permission dropping in that
 cycle, a cap write meeting a count update, the xoff lag, an early end and a reset in mid-traffic.
+Three timing changes were made in the RTL after the review and were not reviewed: the drain end is
+registered like the packet end, each count register keeps a one-hot select of its flow, and an end
+and a drain of one flow are merged a cycle ahead.
 
 .. list-table::
    :header-rows: 1

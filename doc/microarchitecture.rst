@@ -71,15 +71,35 @@ A missing tail is repaired by writing an extra stomp flit before the new head, w
 skid register in the same way. The xoff discard rule needs, for the presented head, whether its
 flow's xoff was high in each of the last ``XOFF_LAG`` cycles before the head was first presented.
 
-Each flow has an entry (``flow_hold_t``) holding its flit count and its cap side by side. The count
-is updated by the packet length when a tail is written, when a tail is read and when the drain
-ends. Each of these three update ports reads the whole entry, so the cap comes out of the same
-multiplexer as the count, and ``xbar_xoff`` of the updated flow is registered from the new count
-and that cap. A fourth read port serves the registers. In the cycle after a cap write it reads
-the written flow again and registers its ``xbar_xoff`` from the stored count and the new cap, and
-in every other cycle it returns the cap addressed by an APB read. A count update of that flow in
-the same cycle is written last and reads the same cap. ``xbar_xoff[f]`` therefore equals
-count >= cap for every flow except a flow in the cycle of its check.
+Each flow has an entry (``flow_hold_t``) holding its flit count and its cap side by side. The
+count is updated through three ports, all fed from registers, so the lookup, the adders and the
+cap compare run from flops to flops. The in port adds a packet's length in the cycle after its
+tail is transferred, from registers loaded by the classification of the transfer, so a write held
+back in stage 1 does not delay it. When the stomp flit of a missing tail comes with a 1-flit head,
+the stomp flit's packet is counted first and the head's count waits one cycle in a second register
+(``count_wait_q``). No transfer can follow in that cycle, because the stomp flit and the head are
+two owed writes. The end port takes off the flits read of an ended packet one cycle after the end,
+together with the abort of that cycle, and the drain port takes off the flits of a drain end one
+cycle after the report.
+
+Each port's registers hold its flow, a one-hot select of the flow decoded when they are loaded,
+and its change of the count, so the lookup starts without a 512-way decode. The end and the drain
+of one flow in one cycle are merged a cycle ahead, from the inputs of their registers. The in port
+is merged in its own cycle from the registered flows, because its flow and length follow the
+transfer and are known late. The change of each port is found beside the lookup, so the looked-up
+count meets one add for the new count, and the cap compare is a single three-operand sum of
+count, change and cap.
+
+Each port reads the whole entry, so the cap comes out of the same multiplexer as the count, and
+``xbar_xoff`` of the updated flow is registered from the new count and that cap. A fourth read
+port serves the registers. In the cycle after a cap write it reads the written flow again and
+registers its ``xbar_xoff`` from the stored count and the new cap, and in every other cycle it
+returns the cap addressed by an APB read. A count update of that flow in the same cycle is written
+last and reads the same cap. ``xbar_xoff[f]`` therefore equals count >= cap for every flow except
+a flow in the cycle of its check.
+
+The write stall follows the read of the cycle and arrives late. Only the write, the stage 1 slots,
+``xbar_ready``, the arrival and the guard's report use it, and no count does.
 
 The entries are flops in banks of at most 4,096 bits (11,264 bits at full size). A RAM macro
 cannot serve them, because four reads must return in the cycle of the update and three counts and
@@ -198,10 +218,12 @@ If the ended packet is still open at the buffer, the buffer aborts it at intake 
 end (``fbuf_ing_abort_valid``). The ingress reports the flits stored so far as a stored packet, a
 body flit written in that cycle included, drops what stage 1 still holds of the packet (body flits
 and an owed stomp flit, not a head behind them) and discards the rest of the packet from the
-crossbar up to its tail. The flow count therefore takes the stored flits in the same cycle in which
-the packet end takes off the flits read, and the drain end takes off the rest later. Nothing of the
-packet is written after the abort, so the drain never waits for a write. The per-flow counts have a
-third write port for the drain end, and updates of one flow in one cycle are merged.
+crossbar up to its tail. The flow count takes the change one cycle after the end. When the packet's
+tail or stomp flit is still in stage 1, the count holds the whole packet from the transfer and loses
+the flits read and the flits dropped in stage 1. Otherwise it takes the stored flits and loses the
+flits read. The drain end takes off the rest later. Nothing of the packet is written after the
+abort, so the drain never waits for a write. The per-flow counts have a third write port for the
+drain end, and updates of one flow in one cycle are merged.
 
 Scheduler
 ---------

@@ -64,6 +64,14 @@ module ro_ingress
   localparam int REPORT_XOFF = 3;
   localparam int REPORT_PARITY = 4;
 
+  // a packet end and the abort of its cycle, applied to the flow count in the next cycle
+  typedef struct packed {
+    flow_t flow;
+    len_t read;
+    len_t stored;
+    len_t dropped;
+  } count_end_t;
+
   typedef enum logic [1:0] {
     INTAKE_IDLE = 2'd0,
     INTAKE_OPEN = 2'd1,
@@ -150,6 +158,33 @@ module ro_ingress
   len_t open_len_q;
   len_t open_len_d;
 
+  // count events, registered from the transfer and from the packet end
+  logic tail_accept;
+  pkt_in_t tail_count;
+  pkt_in_t stomp_count;
+  logic count_in_valid_q;
+  logic count_in_valid_d;
+  flow_t count_in_flow_q;
+  len_t count_in_len_q;
+  pkt_in_t count_in_d;
+  logic count_wait_valid_q;
+  logic count_wait_valid_d;
+  pkt_in_t count_wait_q;
+  logic [NUM_FLOWS-1:0] count_in_select_q;
+  logic [NUM_FLOWS-1:0] count_in_select_d;
+  logic [NUM_FLOWS-1:0] count_wait_select_q;
+  logic count_end_load;
+  logic [NUM_FLOWS-1:0] count_end_select_q;
+  logic [NUM_FLOWS-1:0] count_end_select_d;
+  logic count_drain_valid_q;
+  pkt_in_t count_drain_q;
+  logic [NUM_FLOWS-1:0] count_drain_select_q;
+  logic count_end_valid_q;
+  flow_t count_end_flow_q;
+  count_end_t count_end_d;
+  logic abort_tail_s1;
+  logic [1:0] abort_flits_s1;
+
   // per-flow flit counts and caps
   flow_hold_t flow_hold[NUM_FLOWS];
   flow_hold_t hold_in;
@@ -159,17 +194,19 @@ module ro_ingress
   logic cap_check_valid_q;
   flow_t cap_check_flow_q;
   flow_t check_flow;
-  logic count_in_valid;
-  flow_t count_in_flow;
   logic count_end_valid;
   flow_t count_end_flow;
-  count_t count_end_len;
+  count_t count_end_change_d;
+  logic drain_same_end_d;
+  count_t count_end_total_d;
   logic count_drain_valid;
   flow_t count_drain_flow;
-  count_t count_drain_len;
+  count_t count_drain_change;
   logic count_same_flow;
   logic drain_same_in;
   logic drain_same_end;
+  count_t count_in_total;
+  count_t count_end_total;
   count_t count_in_value;
   count_t count_end_value;
   count_t count_drain_value;
@@ -471,30 +508,209 @@ module ro_ingress
     end
   end
 
+  // Each count port keeps its flow also as a one-hot select, decoded a cycle ahead, because a
+  // 512-way decode in front of the lookup left too little of the cycle for the add, the cap
+  // compare and the fan-out into the xoff flops.
+  function automatic logic [NUM_FLOWS-1:0] flow_select(input flow_t flow);
+    return NUM_FLOWS'(1) << flow;
+  endfunction
+
+  // tail counts from the transfer
+  // A tail is counted from the classification of its transfer, so a write held back in stage 1
+  // does not delay it and the late write stall stays off the count lookup. The stomp flit of a
+  // missing tail goes first, and a 1-flit head that comes with it waits one cycle. No transfer
+  // can follow in that cycle because the two owe two writes.
+  assign tail_accept = flit_store && intake_flit.tail;
+  assign tail_count  = '{flow : flit_flow, len: intake_len_d};
+  assign stomp_count = '{flow : intake_flow_q, len: intake_len_q + len_t'(1)};
+
+  always_comb begin
+    count_in_valid_d = 1'b0;
+    count_in_d = count_wait_q;
+    count_wait_valid_d = 1'b0;
+    if (stomp_store) begin
+      count_in_valid_d = 1'b1;
+      count_in_d = stomp_count;
+      count_wait_valid_d = tail_accept;
+    end else if (tail_accept) begin
+      count_in_valid_d = 1'b1;
+      count_in_d = tail_count;
+    end else if (count_wait_valid_q) begin
+      count_in_valid_d = 1'b1;
+    end
+  end
+
+  // The one-hot select does not wait for the admission of the transfer, which comes late from the
+  // xoff window. It only matters when a count is loaded: a waiting count allows no transfer, and a
+  // presented head with a packet open can only bring a stomp flit.
+  always_comb begin
+    count_in_select_d = flow_select(flit_flow);
+    if (count_wait_valid_q) begin
+      count_in_select_d = count_wait_select_q;
+    end else if (xbar_head && packet_open) begin
+      count_in_select_d = flow_select(intake_flow_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_in_valid_q   <= 1'b0;
+      count_wait_valid_q <= 1'b0;
+    end else begin
+      count_in_valid_q   <= count_in_valid_d;
+      count_wait_valid_q <= count_wait_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_in_valid_d) begin
+      count_in_flow_q <= count_in_d.flow;
+      count_in_len_q  <= count_in_d.len;
+    end
+    count_in_select_q <= count_in_select_d;
+    if (count_wait_valid_d) begin
+      count_wait_q <= tail_count;
+    end
+    if (!count_wait_valid_q) begin
+      count_wait_select_q <= flow_select(flit_flow);
+    end
+  end
+
+  // packet end and abort, applied a cycle late
+  // The aborted packet's flits still in stage 1 are its non-head flits and an owed stomp flit. If
+  // one of them is its tail, the whole packet was counted at the transfer, and the flits that the
+  // abort drops come off again. Any write in the cycle of an abort is a body flit of that packet.
+  // The buffer ends the packet in the cycle of its abort, but the register takes an abort alone
+  // as well. An added stall stomp flit was never stored, so it is not taken off.
+  assign count_end_load = fbuf_pkt_end_valid_s3 || fbuf_ing_abort_valid;
+  assign abort_tail_s1 = (flit_valid_s1 && !flit_s1.head && flit_s1.tail) || flit_stomp_s1 ||
+      (skid_valid_s1 && !skid_flit_s1.head && skid_flit_s1.tail) || skid_stomp_s1;
+  assign abort_flits_s1 = 2'(flit_valid_s1 && !flit_s1.head) + 2'(flit_stomp_s1) +
+      2'(skid_valid_s1 && !skid_flit_s1.head) + 2'(skid_stomp_s1);
+
+  always_comb begin
+    count_end_d.flow   = fbuf_pkt_end_s3.flow;
+    count_end_select_d = flow_select(fbuf_pkt_end_s3.flow);
+    if (fbuf_ing_abort_valid) begin
+      count_end_d.flow   = fbuf_ing_abort_flow;
+      count_end_select_d = flow_select(fbuf_ing_abort_flow);
+    end
+    count_end_d.read = '0;
+    if (fbuf_pkt_end_valid_s3) begin
+      count_end_d.read = fbuf_pkt_end_s3.len - len_t'(fbuf_pkt_end_s3.added);
+    end
+    count_end_d.stored  = '0;
+    count_end_d.dropped = '0;
+    if (fbuf_ing_abort_valid && abort_tail_s1) begin
+      count_end_d.dropped = len_t'(abort_flits_s1) - len_t'(ing_fbuf_write_valid_s1);
+    end else if (fbuf_ing_abort_valid) begin
+      count_end_d.stored = open_len_q + len_t'(ing_fbuf_write_valid_s1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_end_valid_q <= 1'b0;
+    end else begin
+      count_end_valid_q <= count_end_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_end_load) begin
+      count_end_flow_q   <= count_end_d.flow;
+      count_end_select_q <= count_end_select_d;
+    end
+  end
+
+  // drain end, a cycle late like the packet end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_drain_valid_q <= 1'b0;
+    end else begin
+      count_drain_valid_q <= fbuf_drain_end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fbuf_drain_end_valid) begin
+      count_drain_q <= fbuf_drain_end;
+      count_drain_select_q <= flow_select(fbuf_drain_end.flow);
+    end
+  end
+
   // flit counts per flow
-  // An added stomp flit was never stored, so it is not taken off. Updates of one flow in one cycle
-  // are merged into the write of the earliest port in the order in, end, drain.
-  assign count_in_valid = ing_guard_pkt_in_valid_s1;
-  assign count_in_flow = ing_guard_pkt_in_s1.flow;
-  assign count_end_valid = fbuf_pkt_end_valid_s3;
-  assign count_end_flow = fbuf_pkt_end_s3.flow;
-  assign count_end_len = count_t'(fbuf_pkt_end_s3.len) - count_t'(fbuf_pkt_end_s3.added);
-  assign count_drain_valid = fbuf_drain_end_valid;
-  assign count_drain_flow = fbuf_drain_end.flow;
-  assign count_drain_len = count_t'(fbuf_drain_end.len);
-  assign count_same_flow = count_in_valid && count_end_valid && count_in_flow == count_end_flow;
-  assign drain_same_in = count_in_valid && count_drain_valid && count_in_flow == count_drain_flow;
-  assign drain_same_end = count_end_valid && count_drain_valid &&
-      count_end_flow == count_drain_flow;
+  // Updates of one flow in one cycle are merged into the write of the earliest port in the order
+  // in, end, drain. Each port's total change is found beside the lookup, so the looked-up count
+  // meets a single add. Changes are added modulo the count width, a decrease as its two's
+  // complement.
+  assign count_end_valid = count_end_valid_q;
+  assign count_end_flow = count_end_flow_q;
+  assign count_drain_valid = count_drain_valid_q;
+  assign count_drain_flow = count_drain_q.flow;
+  assign count_drain_change = -count_t'(count_drain_q.len);
 
-  assign hold_in = flow_hold[count_in_flow];
-  assign hold_end = flow_hold[count_end_flow];
-  assign hold_drain = flow_hold[count_drain_flow];
+  // The end and the drain of the next cycle are merged ahead, from the inputs of their registers.
+  // The in port is merged in its own cycle from the registered flows, because its flow and length
+  // follow the transfer, which is known late.
+  assign count_end_change_d = count_t'(count_end_d.stored) - count_t'(count_end_d.read) -
+      count_t'(count_end_d.dropped);
+  assign drain_same_end_d = count_end_load && fbuf_drain_end_valid &&
+      count_end_d.flow == fbuf_drain_end.flow;
+  assign count_end_total_d = count_end_change_d +
+      (drain_same_end_d ? -count_t'(fbuf_drain_end.len) : '0);
 
-  assign count_in_value = hold_in.count + count_t'(ing_guard_pkt_in_s1.len) -
-      (count_same_flow ? count_end_len : '0) - (drain_same_in ? count_drain_len : '0);
-  assign count_end_value = hold_end.count - count_end_len - (drain_same_end ? count_drain_len : '0);
-  assign count_drain_value = hold_drain.count - count_drain_len;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_same_end <= 1'b0;
+    end else begin
+      drain_same_end <= drain_same_end_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_end_load) begin
+      count_end_total <= count_end_total_d;
+    end
+  end
+
+  assign count_same_flow = count_in_valid_q && count_end_valid && count_in_flow_q == count_end_flow;
+  assign drain_same_in = count_in_valid_q && count_drain_valid &&
+      count_in_flow_q == count_drain_flow;
+
+  // the end's total already holds a drain of the same flow
+  always_comb begin
+    count_in_total = count_t'(count_in_len_q);
+    if (count_same_flow) begin
+      count_in_total = count_in_total + count_end_total;
+    end else if (drain_same_in) begin
+      count_in_total = count_in_total + count_drain_change;
+    end
+  end
+
+  // The new count is compared with the cap as one three-operand sum, so the compare does not wait
+  // for the carry of the count's own add.
+  function automatic logic reaches_cap(input flow_hold_t hold, input count_t change);
+    logic signed [COUNT_W+1:0] margin;
+    margin = $signed({2'b00, hold.count}) + $signed({{2{change[COUNT_W-1]}}, change}) -
+        $signed({2'b00, hold.cap});
+    return !margin[COUNT_W+1];
+  endfunction
+
+  always_comb begin
+    hold_in = '0;
+    hold_end = '0;
+    hold_drain = '0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+      hold_in = hold_in | (count_in_select_q[flow] ? flow_hold[flow] : '0);
+      hold_end = hold_end | (count_end_select_q[flow] ? flow_hold[flow] : '0);
+      hold_drain = hold_drain | (count_drain_select_q[flow] ? flow_hold[flow] : '0);
+    end
+  end
+
+  assign count_in_value = hold_in.count + count_in_total;
+  assign count_end_value = hold_end.count + count_end_total;
+  assign count_drain_value = hold_drain.count + count_drain_change;
 
   for (genvar bank = 0; bank < COUNT_BANKS; bank++) begin : g_count_bank
     localparam flow_t BankBase = flow_t'(bank * COUNT_BANK_FLOWS);
@@ -507,7 +723,7 @@ module ro_ingress
     logic drain_write;
     logic cap_write;
 
-    assign in_write = count_in_valid && (count_in_flow & ~BankMask) == BankBase;
+    assign in_write = count_in_valid_q && (count_in_flow_q & ~BankMask) == BankBase;
     assign end_write = count_end_valid && !count_same_flow &&
         (count_end_flow & ~BankMask) == BankBase;
     assign drain_write = count_drain_valid && !drain_same_in && !drain_same_end &&
@@ -527,7 +743,7 @@ module ro_ingress
           count_q[count_end_flow[COUNT_INDEX_W-1:0]] <= count_end_value;
         end
         if (in_write) begin
-          count_q[count_in_flow[COUNT_INDEX_W-1:0]] <= count_in_value;
+          count_q[count_in_flow_q[COUNT_INDEX_W-1:0]] <= count_in_value;
         end
       end
     end
@@ -577,13 +793,13 @@ module ro_ingress
         xbar_xoff[cap_check_flow_q] <= hold_check.count >= hold_check.cap;
       end
       if (count_drain_valid) begin
-        xbar_xoff[count_drain_flow] <= count_drain_value >= hold_drain.cap;
+        xbar_xoff[count_drain_flow] <= reaches_cap(hold_drain, count_drain_change);
       end
       if (count_end_valid) begin
-        xbar_xoff[count_end_flow] <= count_end_value >= hold_end.cap;
+        xbar_xoff[count_end_flow] <= reaches_cap(hold_end, count_end_total);
       end
-      if (count_in_valid) begin
-        xbar_xoff[count_in_flow] <= count_in_value >= hold_in.cap;
+      if (count_in_valid_q) begin
+        xbar_xoff[count_in_flow_q] <= reaches_cap(hold_in, count_in_total);
       end
     end
   end

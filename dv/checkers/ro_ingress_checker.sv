@@ -27,32 +27,57 @@ module ro_ingress_checker
     input logic ing_sched_arrival_valid_s2,
     input logic ing_guard_pkt_in_valid_s1,
     input pkt_in_t ing_guard_pkt_in_s1,
-    input pkt_end_t fbuf_pkt_end_s3,
     /* verilator lint_on UNUSEDSIGNAL */
     input count_t ing_guard_open_count,
-    input logic fbuf_pkt_end_valid_s3,
     input logic fbuf_ing_abort_valid,
     input flow_t fbuf_ing_abort_flow,
-    input logic fbuf_drain_end_valid,
-    input pkt_in_t fbuf_drain_end,
+    input logic count_drain_valid,
+    input pkt_in_t count_drain,
     input logic head_in_slot,
     input logic body_in_skid,
+    input logic count_in_valid,
+    input flow_t count_in_flow,
+    input logic [NUM_FLOWS-1:0] count_in_select,
+    input logic [NUM_FLOWS-1:0] count_end_select,
+    input logic [NUM_FLOWS-1:0] count_drain_select,
+    input count_t count_in_total,
+    input logic count_end_valid,
+    input flow_t count_end_flow,
+    input count_t count_end_total,
+    input logic count_same_flow,
+    input logic drain_same_in,
+    input logic drain_same_end,
+    input logic tail_accept,
+    input logic stomp_store,
+    input logic count_wait_valid,
+    input logic slot_valid,
+    input logic slot_head,
+    input logic slot_tail,
+    input logic slot_stomp,
+    input logic skid_valid,
+    input logic skid_head,
+    input logic skid_tail,
+    input logic skid_stomp,
+    input logic write_tail,
     input flow_hold_t flow_hold[NUM_FLOWS],
     input logic csr_ing_cap_write_valid,
     input logic cap_check_valid,
     input flow_t cap_check_flow
 );
 
-  len_t   packet_limit_q;
-  len_t   packet_limit;
-  logic   xoff_mismatch;
-  logic   cap_overflow;
-  logic   count_overflow;
-  count_t end_taken;
-  count_t drain_taken;
-  count_t end_available;
-  count_t drain_available;
-  flow_t  open_flow_q;
+  len_t  packet_limit_q;
+  len_t  packet_limit;
+  logic  xoff_mismatch;
+  logic  cap_overflow;
+  logic  count_overflow;
+  int    in_result;
+  int    end_result;
+  int    drain_result;
+  int    tails_counted_q;
+  int    tails_in_stage;
+  int    tails_written;
+  int    tails_dropped;
+  flow_t open_flow_q;
 
   // largest length limit seen while the packet was open, because the limit may be rewritten
   assign packet_limit = (cfg.max_pkt_len > packet_limit_q) ? cfg.max_pkt_len : packet_limit_q;
@@ -77,8 +102,9 @@ module ro_ingress_checker
           !(cap_check_valid && cap_check_flow == flow_t'(flow))) begin
         xoff_mismatch = 1'b1;
       end
-      // flits read ahead of their tail in cut-through are still counted
-      if (flow_hold[flow].count > count_t'(BUF_FLITS + MAX_PKT_LEN - 1)) begin
+      // flits read ahead of their tail in cut-through, and an ended packet until its update a
+      // cycle later, are still counted
+      if (flow_hold[flow].count > count_t'(BUF_FLITS + MAX_PKT_LEN)) begin
         count_overflow = 1'b1;
       end
       if (flow_hold[flow].cap > count_t'(BUF_FLITS)) begin
@@ -87,29 +113,32 @@ module ro_ingress_checker
     end
   end
 
-  // everything taken off one flow in a cycle, with the flits it gains in that cycle
-  function automatic count_t taken(input flow_t flow);
-    count_t total;
-    total = '0;
-    if (fbuf_pkt_end_valid_s3 && fbuf_pkt_end_s3.flow == flow) begin
-      total = total + count_t'(fbuf_pkt_end_s3.len) - count_t'(fbuf_pkt_end_s3.added);
-    end
-    if (fbuf_drain_end_valid && fbuf_drain_end.flow == flow) begin
-      total = total + count_t'(fbuf_drain_end.len);
-    end
-    return total;
+  // count written by each port, with the changes of the other ports merged into it
+  function automatic int result(input flow_t flow, input count_t change);
+    return int'(flow_hold[flow].count) + int'($signed(change));
   endfunction
 
-  function automatic count_t available(input flow_t flow);
-    return flow_hold[flow].count +
-        ((ing_guard_pkt_in_valid_s1 && ing_guard_pkt_in_s1.flow == flow) ?
-        count_t'(ing_guard_pkt_in_s1.len) : '0);
-  endfunction
+  assign in_result = result(count_in_flow, count_in_total);
+  assign end_result = result(count_end_flow, count_end_total);
+  assign drain_result = int'(flow_hold[count_drain.flow].count) - int'(count_drain.len);
 
-  assign end_taken = taken(fbuf_pkt_end_s3.flow);
-  assign drain_taken = taken(fbuf_drain_end.flow);
-  assign end_available = available(fbuf_pkt_end_s3.flow);
-  assign drain_available = available(fbuf_drain_end.flow);
+  // tails and stomp flits in stage 1, written and dropped by an abort
+  assign tails_in_stage = int'(slot_valid && slot_tail) + int'(slot_stomp) +
+      int'(skid_valid && skid_tail) + int'(skid_stomp);
+  assign tails_written = int'(ing_fbuf_write_valid_s1 && write_tail);
+  assign tails_dropped = fbuf_ing_abort_valid ? int'(slot_valid && !slot_head && slot_tail) +
+      int'(slot_stomp) + int'(skid_valid && !skid_head && skid_tail) + int'(skid_stomp) : 0;
+
+  // Tails counted by the in port and not yet written or dropped. With the counts still waiting in
+  // their registers they must be exactly the tails and stomp flits in stage 1, so every stored or
+  // dropped tail is counted once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tails_counted_q <= 0;
+    end else begin
+      tails_counted_q <= tails_counted_q + int'(count_in_valid) - tails_written - tails_dropped;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,13 +239,39 @@ module ro_ingress_checker
   ));
 
   // flit counts and xoff
+  a_in_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) count_in_valid |-> in_result >= 0);
+
   a_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fbuf_pkt_end_valid_s3 |-> end_available >= end_taken);
+    count_end_valid && !count_same_flow |-> end_result >= 0);
 
   a_drain_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fbuf_drain_end_valid |-> drain_available >= drain_taken);
+    count_drain_valid && !drain_same_in && !drain_same_end |-> drain_result >= 0);
+
+  // the one-hot selects, loaded apart from the flows, name the same flows
+  a_count_selects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!count_in_valid || count_in_select == NUM_FLOWS'(1) << count_in_flow) &&
+      (!count_end_valid || count_end_select == NUM_FLOWS'(1) << count_end_flow) &&
+      (!count_drain_valid || count_drain_select == NUM_FLOWS'(1) << count_drain.flow));
+
+  // merges agree with the ports that are applied
+  a_merges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_same_flow == (count_in_valid && count_end_valid && count_in_flow == count_end_flow) &&
+      drain_same_in == (count_in_valid && count_drain_valid && count_in_flow == count_drain.flow)
+      && drain_same_end == (count_end_valid && count_drain_valid &&
+      count_end_flow == count_drain.flow));
+
+  a_tails_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tails_counted_q + int'(count_in_valid) + int'(count_wait_valid) == tails_in_stage);
+
+  a_waiting_count_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_wait_valid |-> !tail_accept && !stomp_store);
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) !count_overflow);
@@ -257,14 +312,36 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
     .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
     .ing_guard_open_count      (ing_guard_open_count),
-    .fbuf_pkt_end_valid_s3     (fbuf_pkt_end_valid_s3),
-    .fbuf_pkt_end_s3           (fbuf_pkt_end_s3),
     .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
     .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),
-    .fbuf_drain_end_valid      (fbuf_drain_end_valid),
-    .fbuf_drain_end            (fbuf_drain_end),
+    .count_drain_valid         (count_drain_valid_q),
+    .count_drain               (count_drain_q),
     .head_in_slot              (flit_valid_s1 && flit_s1.head),
     .body_in_skid              (skid_valid_s1 && !skid_flit_s1.head),
+    .count_in_valid            (count_in_valid_q),
+    .count_in_flow             (count_in_flow_q),
+    .count_in_select           (count_in_select_q),
+    .count_end_select          (count_end_select_q),
+    .count_drain_select        (count_drain_select_q),
+    .count_in_total            (count_in_total),
+    .count_end_valid           (count_end_valid),
+    .count_end_flow            (count_end_flow),
+    .count_end_total           (count_end_total),
+    .count_same_flow           (count_same_flow),
+    .drain_same_in             (drain_same_in),
+    .drain_same_end            (drain_same_end),
+    .tail_accept               (tail_accept),
+    .stomp_store               (stomp_store),
+    .count_wait_valid          (count_wait_valid_q),
+    .slot_valid                (flit_valid_s1),
+    .slot_head                 (flit_s1.head),
+    .slot_tail                 (flit_s1.tail),
+    .slot_stomp                (flit_stomp_s1),
+    .skid_valid                (skid_valid_s1),
+    .skid_head                 (skid_flit_s1.head),
+    .skid_tail                 (skid_flit_s1.tail),
+    .skid_stomp                (skid_stomp_s1),
+    .write_tail                (write_tail_s1),
     .flow_hold                 (flow_hold),
     .csr_ing_cap_write_valid   (csr_ing_cap_write_valid),
     .cap_check_valid           (cap_check_valid_q),
