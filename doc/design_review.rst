@@ -340,7 +340,10 @@ and a drain of one flow are merged a cycle ahead.
        had no results.
      - medium
      - All four seeds were measured before the change and the failing endpoints named. The
-       endpoints that still follow the write stall were above +401 ps in every seed.
+       endpoints that still follow the write stall were above +401 ps in every seed. After the
+       change every ``xbar_xoff`` path starts at a count register of the ingress, with +220, +32
+       and +248 ps at seeds 0, 1 and 2, and the worst path from the egress into the ingress ends
+       at a count register with +564 ps or more.
      - ``make synth`` at three seeds after the change
    * - The worked case of a head at the admission reserve cannot occur at the proof size.
      - low
