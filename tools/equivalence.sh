@@ -1,11 +1,12 @@
 #!/bin/bash
-# usage: [EQ_DEFINES=MACROS] tools/equivalence.sh NETLIST STAGES WORK
-# proves NETLIST equal to the RTL of rtl/ro_tm.f; WORK is emptied first
+# usage: [EQ_DEFINES=MACROS] [EQ_TOP=MODULE] tools/equivalence.sh NETLIST STAGES WORK
+# proves NETLIST equal to the RTL of rtl/ro_tm.f from EQ_TOP (ro_tm by default); WORK is emptied first
 set -euo pipefail
 
 netlist=$(realpath "$1")
 stages=$(realpath "$2")
 work=$3
+top=${EQ_TOP:-ro_tm}
 threads=${EQ_THREADS:-4}
 budget=${EQ_BUDGET_S:-7200}
 lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
@@ -35,7 +36,7 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
 sources=$(grep -vE '^\s*(#|//|$)' rtl/ro_tm.f | grep -v '^rtl/mem/model/')
-gatesyn ref --top ro_tm $(printf -- '--lib %s ' "${libs[@]}") --findings "$work/in/findings.txt" \
+gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") --findings "$work/in/findings.txt" \
   "${defines[@]}" -o "$work/in/ref.v" $sources >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
 
 # an out-of-range index reads x in the RTL, which synthesis may fill as it likes
@@ -53,8 +54,8 @@ cat >"$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'ro_tm'
-verilog_design2_top: 'ro_tm'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: dont_care

@@ -54,7 +54,10 @@ if {[info exists env(SYNTH_DEFINES)]} {
   }
 }
 
-read_rtl -top ro_tm {*}$define_args {*}$sources
+# SYNTH_TOP picks a unit for its own layout, ro_tm by default
+set top [expr {[info exists env(SYNTH_TOP)] && $env(SYNTH_TOP) ne "" ? $env(SYNTH_TOP) : "ro_tm"}]
+
+read_rtl -top $top {*}$define_args {*}$sources
 set_reset_inputs rst_n
 
 # registers keep their polarity so that equivalence checks can pair them
@@ -70,7 +73,7 @@ if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
 }
 synthesize -effort medium {*}$stage_args
 
-write_netlist $out_dir/ro_tm.v
+write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 10 > $out_dir/estimate.txt
@@ -81,12 +84,14 @@ report_tns -digits 1 > $out_dir/tns.txt
 report_checks -path_count 100 -group_path_count 100 -digits 1 > $out_dir/paths.txt
 report_checks -path_count 5000 -group_path_count 5000 -format end -digits 1 > $out_dir/ends.txt
 
-# worst path into each unit, and the same as one line each
-set units {u_reset_sync u_ingress u_fbuf u_ebrr u_flowtab u_alist u_egress u_guard u_csr}
-set unit_file $out_dir/units.txt
-set summary_file $out_dir/unit_summary.txt
-file delete $unit_file $summary_file
-foreach unit $units {
-  report_checks -to $unit.* -path_count 1 -digits 1 >> $unit_file
-  report_checks -to $unit.* -path_count 1 -format end -digits 1 >> $summary_file
+# worst path into each unit of the whole design, and the same as one line each
+if {$top eq "ro_tm"} {
+  set units {u_reset_sync u_ingress u_fbuf u_ebrr u_flowtab u_alist u_egress u_guard u_csr}
+  set unit_file $out_dir/units.txt
+  set summary_file $out_dir/unit_summary.txt
+  file delete $unit_file $summary_file
+  foreach unit $units {
+    report_checks -to $unit.* -path_count 1 -digits 1 >> $unit_file
+    report_checks -to $unit.* -path_count 1 -format end -digits 1 >> $summary_file
+  }
 }
