@@ -1,3 +1,4 @@
+# the whole design, or a unit given on the command line
 export DESIGN_NAME = ro_tm
 export PLATFORM = asap7
 
@@ -19,6 +20,13 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair aims 20 ps past zero, because the extraction after detailed routing differs from the
+# estimate of global routing that the last repair sees. Without a margin the proof size ended
+# 1.5 ps short of hold at BC on 190 endpoints.
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 20
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 45
