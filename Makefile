@@ -96,28 +96,39 @@ clean:
 	rm -rf $(BUILD)
 
 # layout at the slow and fast corners (outside CI), in $(BUILD)/pnr/$(PNR_SIZE)
-# The proof size is laid out by default. PNR_SIZE=full lays out the full size, whose layouts
-# have not passed the router's DRC.
-PNR_SIZE ?= proof
+# The whole design is laid out at the proof size by default. PNR_UNIT lays out one unit that
+# holds macros at full size, in $(BUILD)/pnr/$(PNR_UNIT).
+PNR_UNITS := ro_fbuf ro_flowtab ro_egress
+PNR_SIZE ?= $(if $(PNR_UNIT),full,proof)
 ifeq ($(filter $(PNR_SIZE),$(SIZES)),)
   $(error PNR_SIZE must be one of: $(SIZES))
 endif
+ifneq ($(PNR_UNIT),)
+  ifeq ($(filter $(PNR_UNIT),$(PNR_UNITS)),)
+    $(error PNR_UNIT must be one of: $(PNR_UNITS))
+  endif
+  ifneq ($(PNR_SIZE),full)
+    $(error PNR_UNIT lays out a unit at full size only)
+  endif
+endif
+PNR_TOP = $(or $(PNR_UNIT),ro_tm)
 PNR_DEFINES = $(if $(filter proof,$(PNR_SIZE)),RO_PROOF_SIZE)
-PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_SIZE)
-PNR_RESULTS = $(PNR_DIR)/results/asap7/ro_tm/base
-PNR_NETLIST = $(PNR_DIR)/synth/ro_tm.v
+PNR_DIR = $(abspath $(BUILD))/pnr/$(or $(PNR_UNIT),$(PNR_SIZE))
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_NETLIST = $(PNR_DIR)/synth/$(PNR_TOP).v
+EQ_NAME = $(or $(PNR_UNIT),$(PNR_SIZE))
 
 .PHONY: pnr pnr-synth pnr-flow
 
 pnr:
 	$(MAKE) pnr-synth
 	$(MAKE) pnr-flow
-	python3 syn/check_layout.py $(PNR_DIR)
+	python3 syn/check_layout.py --variant asap7/$(PNR_TOP)/base $(PNR_DIR)
 
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
-	$(call PNR_SYNTH_RUN,$(PNR_DIR)/synth/stages,$(PNR_DEFINES)) $(PNR_DIR)/synth >$(PNR_DIR)/synth/synth.log 2>&1 \
+	$(call PNR_SYNTH_RUN,$(PNR_DIR)/synth/stages,$(PNR_DEFINES),$(PNR_TOP)) $(PNR_DIR)/synth >$(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@cat $(PNR_DIR)/synth/results.txt
 
@@ -129,7 +140,8 @@ pnr-flow:
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/ro_tm.sdc $(PNR_RESULTS)/1_2_yosys.sdc
-	cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(PNR_TOP) \
+	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 
@@ -138,16 +150,19 @@ pnr-flow:
 
 equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equivalence: no routed netlist, make pnr comes first"; exit 1; }
-	$(call EQ_RUN,$(PNR_DEFINES)) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(BUILD)/equivalence/$(PNR_SIZE)
+	$(call EQ_RUN,$(PNR_DEFINES),$(PNR_TOP)) $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
+	  $(BUILD)/equivalence/$(EQ_NAME)
 
 equivalence-synth:
 	@test -f $(PNR_NETLIST) || { echo "equivalence-synth: no netlist, make pnr-synth comes first"; exit 1; }
-	$(call EQ_RUN,$(PNR_DEFINES)) $(PNR_NETLIST) $(PNR_DIR)/synth/stages $(BUILD)/equivalence-synth/$(PNR_SIZE)
+	$(call EQ_RUN,$(PNR_DEFINES),$(PNR_TOP)) $(PNR_NETLIST) $(PNR_DIR)/synth/stages \
+	  $(BUILD)/equivalence-synth/$(EQ_NAME)
 
 # the latency test on the layout's synthesized netlist, at its size, started from unknown values
 GATE_DIR = $(abspath $(BUILD))/gatesim/$(PNR_SIZE)
 
 gatesim:
+	@test -z "$(PNR_UNIT)" || { echo "gatesim: runs on the whole design, not on PNR_UNIT"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "gatesim: no netlist, make pnr-synth comes first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module ro_tm(/module ro_tm_netlist(/' $(PNR_NETLIST) >$(GATE_DIR)/ro_tm_netlist.v
