@@ -26,6 +26,8 @@ DRC_LINES = (
     re.compile(r"\s*bbox = .*$"),
 )
 
+MACRO_INSTANCE = re.compile(r"^\s*(fake(?:ram|regfile)\w+)\s+\S")
+
 LOG_TIME = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: user [\d.]+ sys [\d.]+ "
     r"\(\d+%\)\. Peak memory: (\d+)KB\.")
@@ -88,6 +90,16 @@ def read_drc(path):
     return count
 
 
+def read_netlist_macros(path):
+    if not path.is_file():
+        raise CheckError(f"missing netlist {path}")
+    counts = {}
+    for line in path.read_text().splitlines():
+        if match := MACRO_INSTANCE.match(line):
+            counts[match.group(1)] = counts.get(match.group(1), 0) + 1
+    return counts
+
+
 def read_logs(log_dir, steps):
     for step in steps:
         if not (log_dir / f"{step}.log").is_file():
@@ -113,27 +125,30 @@ def main():
     args = parser.parse_args()
 
     reports = args.work / "reports" / args.variant
+    results = args.work / "results" / args.variant
     logs = args.work / "logs" / args.variant
     steps = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
     failures = []
-    results = {}
+    found = {}
     for name, reader, source in (("drc", read_drc, reports / "5_route_drc.rpt"),
+                                 ("netlist", read_netlist_macros, results / "1_2_yosys.v"),
                                  ("logs", lambda path: read_logs(path, steps), logs),
                                  ("signoff", read_signoff, reports / "6_signoff.rpt")):
         try:
-            results[name] = reader(source)
+            found[name] = reader(source)
         except CheckError as error:
             failures.append(str(error))
-    if "drc" in results:
-        print(f"router DRC violations {results['drc']}")
-    if "logs" in results:
-        seconds, peak_kb = results["logs"]
+    if "drc" in found:
+        print(f"router DRC violations {found['drc']}")
+    if "logs" in found:
+        seconds, peak_kb = found["logs"]
         print(f"layout run time {seconds / 60:.1f} min, peak memory {peak_kb / 1048576:.1f} GiB")
     if failures:
         print("layout check: FAILED: " + "; ".join(failures))
         return 1
-    drc = results["drc"]
-    slacks, figures = results["signoff"]
+    drc = found["drc"]
+    slacks, figures = found["signoff"]
+    netlist_macros = found["netlist"]
 
     width, height = figures["die"]
     core_width, core_height = figures["core"]
@@ -149,6 +164,10 @@ def main():
                   f"{failing} failing endpoints")
             if worst < 0:
                 failures.append(f"negative {check} slack at {corner}")
+    print("macros in the netlist " + (", ".join(f"{count} {name}" for name, count
+                                                 in sorted(netlist_macros.items())) or "none"))
+    if figures["macros"] != sum(netlist_macros.values()):
+        failures.append(f"{figures['macros']} macros placed, {sum(netlist_macros.values())} in the netlist")
     print(f"signal nets {figures['signal_nets']}, unrouted {figures['unrouted_nets']}")
     print(f"ports without a minimum or maximum delay {figures['ports_without_delay']}")
     for name, period in sorted(figures["clocks"].items()):
