@@ -80,3 +80,17 @@ puts $report_file [format "cells %d area %.1f macros %d macro_area %.1f die %.1f
                      [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}] \
                      [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
 close $report_file
+
+# failing endpoints, up to 100 per corner and check, in a report of their own
+set failing_file [open $::env(REPORTS_DIR)/6_failing_endpoints.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+                    -group_path_count 100 -endpoint_path_count 1] {
+      puts $failing_file [format "%s %s %.1f %s from %s" $corner $check [get_property $path slack] \
+                            [get_full_name [get_property $path endpoint]] \
+                            [get_full_name [get_property $path startpoint]]]
+    }
+  }
+}
+close $failing_file
