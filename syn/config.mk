@@ -21,11 +21,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Repair aims 20 ps past zero, because the extraction after detailed routing differs from the
+# Repair aims past zero, because the extraction after detailed routing differs from the
 # estimate of global routing that the last repair sees. Without a margin the proof size ended
-# 1.5 ps short of hold at BC on 190 endpoints.
+# 1.5 ps short of hold at BC on 190 endpoints. ro_fbuf ended short of setup at WC on 29 endpoints
+# with a setup margin of 20 ps, and on 6 with 50 ps.
 export HOLD_SLACK_MARGIN ?= 20
-export SETUP_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 50
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # floorplan
