@@ -53,6 +53,12 @@ package ro_tb_pkg;
   localparam int CntAckDamaged = 18;
   localparam int CntReplayTimeout = 19;
 
+  // testbench timing and markers
+  localparam realtime EdgeSkew = 0.3ns;
+  localparam int ResetQuietCycles = 3;
+  localparam int NoPacket = -1;
+  localparam logic [3:0] FullStrobe = 4'b1111;
+
   // a buffer RAM word: data, then one SECDED check byte per 64-bit word
   localparam int RamWordW = DATA_W + NUM_WORDS * ECC_W;
   localparam int CodeBits = WORD_W + ECC_W;
@@ -73,6 +79,25 @@ package ro_tb_pkg;
 
   function automatic logic [15:0] cap_addr(int flow);
     return RegCapBase + 16'(unsigned'(4 * flow));
+  endfunction
+
+  // random draws come from the calling thread, so a component keeps the draw order of its caller
+  function automatic logic [31:0] word(int value);
+    return unsigned'(value);
+  endfunction
+
+  function automatic data_t random_data();
+    data_t data;
+    for (int i = 0; i < DATA_W / 32; i++) data[32*i+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return (high <= low) ? low : low + int'($urandom_range(unsigned'(high - low), 0));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99, 0)) < percent;
   endfunction
 
   function automatic logic [CRC_W-1:0] link_crc(link_flit_t flit);
