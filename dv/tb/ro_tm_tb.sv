@@ -213,8 +213,16 @@ module ro_tm_tb;
     end
   end
 
-  // tests and the test thread helpers, each helper returns just after a rising edge
-`include "ro_tb_tests.sv"
+  // test thread helpers, each returns just after a rising edge
+`include "ro_tb_common.sv"
+`include "ro_tb_faults.sv"
+
+  // tests
+`include "ro_tb_sched_tests.sv"
+`include "ro_tb_error_tests.sv"
+`include "ro_tb_link_tests.sv"
+`include "ro_tb_register_tests.sv"
+`include "ro_tb_reset_tests.sv"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
