@@ -125,6 +125,16 @@ task automatic fill_buffer(int first_flow, int flows, int min_length);
   end
 endtask
 
+// the crossbar drains while credits are held back in a random share of the cycles
+task automatic drain_with_credit_gaps(int hold_percent);
+  while (!crossbar_idle()) begin
+    rx.hold = chance(hold_percent);
+    @(posedge clk);
+  end
+  rx.hold = 1'b0;
+  wait_drain();
+endtask
+
 // with the link held, the short flow's 1-flit packets gather in one bank and the long flow's
 // packets fill the other three, until the crossbar has been refused for a while
 task automatic fill_banks_behind_held_link();
@@ -167,12 +177,7 @@ task automatic test_held_write();
     wait_drain();
     fill_banks_behind_held_link();
     for (int i = 0; i < BANK_DEPTH; i++) xbar.send(2 + i % others, random_range(1, max_length(4)));
-    while (!crossbar_idle()) begin
-      rx.hold = chance(HeldWriteCreditHold);
-      @(posedge clk);
-    end
-    rx.hold = 1'b0;
-    wait_drain();
+    drain_with_credit_gaps(HeldWriteCreditHold);
   end
   $display("MEASURE held_write %0d heads of %0d flows behind held writes",
            sb.model.heads_behind_held_writes(), sb.model.flows_behind_held_writes());
@@ -219,12 +224,7 @@ task automatic test_held_tail();
         next_single = (next_single + 1) % singles;
       end
     end
-    while (!crossbar_idle()) begin
-      rx.hold = chance(HeldTailCreditHold);
-      @(posedge clk);
-    end
-    rx.hold = 1'b0;
-    wait_drain();
+    drain_with_credit_gaps(HeldTailCreditHold);
   end
   $display("MEASURE held_tail heads before/same/after a tail: %0d/%0d/%0d, decisive %0d/%0d/%0d",
            sb.model.heads_at_tail_case(ro_ref_pkg::TAIL_CASE_BEFORE),
