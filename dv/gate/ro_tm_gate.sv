@@ -83,6 +83,12 @@ module ro_gate_fbuf;
 endmodule
 
 module ro_gate_ram;
+  // the testbench's write watch reads the RAM ports, which stay idle here
+  logic ce = 1'b0;
+  logic we = 1'b0;
+  logic [31:0] addr = '0;
+  logic [ro_pkg::DATA_W-1:0] wdata = '0;
+
   task automatic flip_bit(input int unsigned index, input int unsigned bit_index);
     $error("gate: bit flips are not available in the netlist (bank word %0d, bit %0d)",
            index, bit_index);
@@ -95,4 +101,5 @@ endmodule
 
 module ro_gate_flowtab;
   ro_gate_ram u_credit_ram ();
+  ro_gate_ram u_phi_ram ();
 endmodule
