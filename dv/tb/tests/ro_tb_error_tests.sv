@@ -291,6 +291,16 @@ task automatic test_ecc_single();
   end
 endtask
 
+// the link runs until the damaged flit ends a packet or everything has drained
+task automatic wait_ecc_end(int seen);
+  rx.hold = 1'b0;
+  while (sb.ecc_ends_seen == seen &&
+         !(crossbar_idle() && sb.expect_outstanding == 0 && !sb.link_open))
+    @(posedge clk);
+  while (sb.ecc_end_next) @(posedge clk);
+  sb.ecc_ends_allowed = 0;
+endtask
+
 // one double-bit fault into a full buffer, repeated while it lands in a free entry
 task automatic ecc_double_hit(int first_flow, int flows, int attempts, string event_name);
   int seen = sb.ecc_ends_seen;
@@ -299,12 +309,7 @@ task automatic ecc_double_hit(int first_flow, int flows, int attempts, string ev
     sb.ecc_ends_allowed = 1;
     sb.fault_event = event_name;
     inject_double();
-    rx.hold = 1'b0;
-    while (sb.ecc_ends_seen == seen && !(crossbar_idle() && sb.expect_outstanding == 0 &&
-                                         !sb.link_open))
-    @(posedge clk);
-    while (sb.ecc_end_next) @(posedge clk);
-    sb.ecc_ends_allowed = 0;
+    wait_ecc_end(seen);
     sb.fault_event = "";
   end
   if (sb.ecc_ends_seen == seen)
@@ -352,10 +357,9 @@ task automatic test_ecc_double(bit hold);
     wait_drain();
   end else begin
     // every other flow drains while the damaged one waits, its xoff may stop the crossbar
-    while (!only_flow_pending(
-        flow
-    ) || sb.expect_outstanding != sb.expect_queue[flow].size() || sb.link_open)
-    @(posedge clk);
+    while (!only_flow_pending(flow) || sb.expect_outstanding != sb.expect_queue[flow].size() ||
+           sb.link_open)
+      @(posedge clk);
     wait_cycles(200);
     if (sb.expect_queue[flow].size() == 0) ctx.error("no packet of the quarantined flow was held");
     reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");
@@ -641,12 +645,7 @@ task automatic test_scrub_double();
   // the read reports it again with its flow and ends the packet
   seen = sb.ecc_ends_seen;
   sb.ecc_ends_allowed = 1;
-  rx.hold = 1'b0;
-  while (sb.ecc_ends_seen == seen && !(crossbar_idle() && sb.expect_outstanding == 0 &&
-                                       !sb.link_open))
-    @(posedge clk);
-  while (sb.ecc_end_next) @(posedge clk);
-  sb.ecc_ends_allowed = 0;
+  wait_ecc_end(seen);
   if (sb.ecc_ends_seen == seen) ctx.error("the damaged flit ended no packet when it was read");
   else find_log_entry(ERR_ECC_UNCORRECTABLE, sb.ecc_end_flow);
   wait_drain();
