@@ -1,6 +1,6 @@
 localparam int ErrorsShown = 40;
 
-// the cycle count, the port sample of the current falling edge and the error count
+// cycle count, port sample and error count shared by the components
 class tb_context;
   longint cycle;
   // cycles with rst_n high since it last rose

@@ -16,7 +16,7 @@ typedef struct {
   bit damaged;
 } placed_ack_t;
 
-// the downstream receiver: credit return, ACK/NAK and the go-back-N receive side
+// downstream receiver model
 class tb_receiver;
   tb_context ctx;
   tb_scoreboard sb;

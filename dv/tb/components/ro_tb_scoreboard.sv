@@ -11,8 +11,7 @@ localparam longint IntakeCutWindow = 8;
 // a cap written with pready in cycle w is used from w + 2
 localparam longint CapLag = 2;
 
-// the scoreboard: the link stream against the crossbar, the reference model and the counters,
-// with the xoff bounds, GRFB, utilization and recovery measurements
+// scoreboard and link measurements
 class tb_scoreboard;
   tb_context ctx;
   tb_xbar xbar;

@@ -1,6 +1,6 @@
 localparam int PickWindow = 64;
 
-// the crossbar: packet sources, the xoff rule and the faults placed on flits
+// crossbar model
 class tb_xbar;
   tb_context ctx;
   tb_scoreboard sb;
