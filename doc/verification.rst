@@ -271,6 +271,81 @@ The last shifted rule fails at full size only because no decisive arrival of the
 found, as the shift changes how heads are sorted into the three cases. No flit leaves out of
 order, so a head that arrives one cycle late after a low in its own arrival cycle is not caught.
 
+Top-level testbench
+-------------------
+
+The top-level testbench (module ``ro_tm_tb``) is built from components that the top module steps
+once per cycle at the falling clock edge, where every port is settled. The top module holds the
+clock, the reset, the port and the test selection by ``+TEST`` and ``+SEED``, and the checkers are
+bound into the design's units from their own files. At each falling edge it samples every port into one record, passes that record to the reference
+model and calls the components in a fixed order: the APB monitor, the link monitor with the
+scoreboard, the receiver's account of the credits and acknowledges on the port, the crossbar, the
+receiver, the xoff bounds and the link progress check. The values that the crossbar and the
+receiver compute for the next cycle are driven at the rising edge. Acknowledges that a test places
+in a chosen cycle replace the receiver's own 0.3 ns after the falling edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Models or checks
+   * - ``tb_context``
+     - ``ro_tb_context.sv``
+     - the cycle count, the port record of the current falling edge and the error count
+   * - ``tb_xbar``
+     - ``ro_tb_xbar.sv``
+     - the crossbar: packets queued by the tests, random valid gaps, the xoff rule (obeyed or
+       ignored), pauses inside a packet, and parity faults and head-less packets placed on flits
+   * - ``tb_receiver``
+     - ``ro_tb_receiver.sv``
+     - the downstream receiver: credit return with delay, hold and stalls, ACK and NAK with delay,
+       loss and damage, flits damaged on the wire, acknowledges placed in a chosen cycle, and the
+       go-back-N receive side with the link sequence and replay checks
+   * - ``tb_scoreboard``
+     - ``ro_tb_scoreboard.sv``
+     - the intake predicted from the crossbar transfers, the link stream against it and against
+       the reference model, early ends of injected faults, the expected counters, the per-flow
+       xoff bounds with their caps, link progress, and the latency, GRFB, utilization and
+       recovery measurements
+   * - ``ro_tb_apb``
+     - ``ro_tb_apb.sv``
+     - the APB driver and the check of its single wait state
+   * - test helpers
+     - ``ro_tb_common.sv``, ``ro_tb_faults.sv``
+     - register access with its effect on the scoreboard, waits for a quiet link, counter and
+       error log checks, and faults placed in the buffer and replay RAMs through their fault hooks
+
+The component files are in ``dv/tb/components``, and the classes in package ``ro_tb_env_pkg``
+each hold their own state. The tests are tasks of the top module, in ``dv/tb/tests`` with one file
+per subject:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Subject
+     - File
+   * - scheduling and fairness
+     - ``ro_tb_sched_tests.sv``
+   * - buffer errors and the watchdog
+     - ``ro_tb_error_tests.sv``
+   * - link and replay
+     - ``ro_tb_link_tests.sv``
+   * - registers and caps
+     - ``ro_tb_register_tests.sv``
+   * - resets
+     - ``ro_tb_reset_tests.sv``
+
+Random numbers are drawn by functions of ``ro_tb_pkg`` from the calling thread: the crossbar and
+the receiver draw from the falling-edge thread, and the tests and the APB driver from the test
+thread. Every component object is built before the test thread is seeded, because a new object
+takes a draw from the thread that creates it in the simulator.
+
+The division into these components changed no test. The logs of the 141 top-level runs of
+``make test-sim`` and of the three runs of ``make long`` were compared with those of the undivided
+testbench at the same seeds, MEASURE lines included, and every log was identical. Because no
+random draw moved, the figures of the random tests are unchanged as well.
+
 Measurements
 ------------
 
