@@ -316,6 +316,19 @@ task automatic ecc_double_hit(int first_flow, int flows, int attempts, string ev
     ctx.error($sformatf("no packet ended by a double-bit fault in %0d tries", attempts));
 endtask
 
+// a double-bit fault off the stored tail holds the damaged flow, one on the tail holds nothing
+task automatic hold_one_flow(output int flow);
+  int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+  flow = NoPacket;
+  for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
+    int seen = sb.ecc_ends_seen;
+    ecc_double_hit(1, flows, 6, "");
+    if (sb.ecc_ends_seen == seen) return;
+    if (!sb.ecc_end_on_tail) flow = sb.ecc_end_flow;
+    else wait_drain();
+  end
+endtask
+
 function automatic bit only_flow_pending(int flow);
   if (xbar.current != null && xbar.current.flow != flow) return 1'b0;
   foreach (xbar.pending[i]) if (xbar.pending[i].flow != flow) return 1'b0;

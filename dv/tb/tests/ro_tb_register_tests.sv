@@ -531,21 +531,13 @@ endtask
 
 // a held flow stays held through a release written with a byte strobe low
 task automatic test_strobe_release();
-  int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
-  int flow = NoPacket;
+  int flow;
   sb.model.set_fault_injection(1'b1);
   reg_write(RegScrubInterval, 0);
   reg_write(RegCtrl, 1);
   rx.credit_delay = 1;
   rx.ack_interval = 1;
-  // a fault on the stored tail or on the flit before it holds nothing, so it is tried again
-  for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
-    int seen = sb.ecc_ends_seen;
-    ecc_double_hit(1, flows, 6, "");
-    if (sb.ecc_ends_seen == seen) return;
-    if (!sb.ecc_end_on_tail) flow = sb.ecc_end_flow;
-    else wait_drain();
-  end
+  hold_one_flow(flow);
   if (flow == NoPacket) begin
     ctx.error("no flow was held to try the release on");
     return;

@@ -588,19 +588,6 @@ task automatic test_fairness_err();
   check_counters();
 endtask
 
-// a double-bit fault off the stored tail holds the damaged flow, one on the tail holds nothing
-task automatic hold_one_flow(output int flow);
-  int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
-  flow = NoPacket;
-  for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
-    int seen = sb.ecc_ends_seen;
-    ecc_double_hit(1, flows, 6, "");
-    if (sb.ecc_ends_seen == seen) return;
-    if (!sb.ecc_end_on_tail) flow = sb.ecc_end_flow;
-    else wait_drain();
-  end
-endtask
-
 // Every flit sent has been acknowledged and only the held flow's packets are left. Its later
 // packets can wait at the crossbar behind its xoff while it is held.
 task automatic wait_held_only(int flow);
