@@ -83,10 +83,10 @@ module ro_gate_fbuf;
 endmodule
 
 module ro_gate_ram;
-  // the testbench's buffer watch reads the RAM ports, which never write here
+  // the testbench's write watch reads the RAM ports, which stay idle here
   logic ce = 1'b0;
   logic we = 1'b0;
-  logic [7:0] addr = '0;
+  logic [31:0] addr = '0;
   logic [ro_pkg::DATA_W-1:0] wdata = '0;
 
   task automatic flip_bit(input int unsigned index, input int unsigned bit_index);
