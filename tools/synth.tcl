@@ -68,7 +68,12 @@ set stage_args {}
 if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
   lappend stage_args -stages $env(SYNTH_STAGES)
 }
-synthesize -effort medium {*}$stage_args
+# SYNTH_SEED draws the cells in another order, to see how far the slack moves between builds
+set seed_args {}
+if {[info exists env(SYNTH_SEED)] && $env(SYNTH_SEED) ne ""} {
+  lappend seed_args -seed $env(SYNTH_SEED)
+}
+synthesize -effort medium {*}$stage_args {*}$seed_args
 
 write_netlist $out_dir/ro_tm.v
 report_results > $out_dir/results.txt
