@@ -92,10 +92,13 @@ module ro_fbuf_read
   assign follow_addr = current_addr_q;
   assign stomp_next = stomp_next_q;
 
+  // An end with a read or an added flit counts one more flit, and a double-bit end issues none.
+  // The length is taken from that rule rather than from issue, to keep the egress permission and
+  // the hold out of the charge sums.
   assign pkt_end_valid = end_any;
   assign pkt_end = '{
           flow : flow_q,
-          len: count_q + len_t'(issue),
+          len: count_q + len_t'(!ecc_stop_q),
           stomp: ecc_stop_q || added,
           ecc_error: ecc_stop_q,
           added: added
