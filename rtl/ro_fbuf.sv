@@ -20,11 +20,11 @@ module ro_fbuf
     input  logic        sched_fbuf_pop_valid_s2,
     input  flow_t       sched_fbuf_pop_flow_s2,
     output logic        fbuf_sched_pop_last_s2,
-    input  flow_t       alist_fbuf_deferred_flow_s2,
+    input  flow_t       alist_fbuf_ahead_flow_s2,
     input  flow_t       ebrr_fbuf_activate_flow_s2,
     input  flow_t       ebrr_fbuf_requeue_flow_s2,
     input  flow_t       ebrr_fbuf_release_flow_s2,
-    output queue_head_t fbuf_alist_deferred_head_s2,
+    output queue_head_t fbuf_alist_ahead_head_s2,
     output queue_head_t fbuf_alist_activate_head_s2,
     output queue_head_t fbuf_alist_requeue_head_s2,
     input  queue_head_t alist_fbuf_dequeue_head_s2,
@@ -223,7 +223,7 @@ module ro_fbuf
   // packet queues
   // Lookups are keyed by registered flows. An activated flow other than the released one is an
   // idle flow activated by its arrival, so its queue holds just the appended packet.
-  assign lookup_flow_s2[LOOKUP_DEFERRED] = alist_fbuf_deferred_flow_s2;
+  assign lookup_flow_s2[LOOKUP_AHEAD]   = alist_fbuf_ahead_flow_s2;
   assign lookup_flow_s2[LOOKUP_RELEASE] = ebrr_fbuf_release_flow_s2;
   assign lookup_flow_s2[LOOKUP_SERVICE] = read_flow_s3;
 
@@ -242,7 +242,7 @@ module ro_fbuf
       .lookup_queue(lookup_queue_s2)
   );
 
-  assign fbuf_alist_deferred_head_s2 = lookup_queue_s2[LOOKUP_DEFERRED];
+  assign fbuf_alist_ahead_head_s2 = lookup_queue_s2[LOOKUP_AHEAD];
 
   always_comb begin
     fbuf_alist_activate_head_s2 = '{

@@ -145,9 +145,10 @@ package ro_pkg;
     logic single;
   } grant_t;
 
-  // packet-queue lookups for the list heads: deferred head, released flow and flow in service
+  // packet-queue lookups for the lists: third flow of the first occupied list, released flow and
+  // flow in service
   localparam int PQ_LOOKUPS = 3;
-  localparam int LOOKUP_DEFERRED = 0;
+  localparam int LOOKUP_AHEAD = 0;
   localparam int LOOKUP_RELEASE = 1;
   localparam int LOOKUP_SERVICE = 2;
 

@@ -70,8 +70,8 @@ module ro_tm
   flow_t ebrr_alist_activate_flow_s2;
   flow_t ebrr_alist_requeue_flow_s2;
   flow_t ebrr_flowtab_release_flow_s2;
-  flow_t alist_fbuf_deferred_flow_s2;
-  queue_head_t fbuf_alist_deferred_head_s2;
+  flow_t alist_fbuf_ahead_flow_s2;
+  queue_head_t fbuf_alist_ahead_head_s2;
   queue_head_t fbuf_alist_activate_head_s2;
   queue_head_t fbuf_alist_requeue_head_s2;
   queue_head_t alist_fbuf_dequeue_head_s2;
@@ -181,11 +181,11 @@ module ro_tm
     .sched_fbuf_pop_valid_s2    (sched_fbuf_pop_valid_s2),
     .sched_fbuf_pop_flow_s2     (sched_fbuf_pop_flow_s2),
     .fbuf_sched_pop_last_s2     (fbuf_sched_pop_last_s2),
-    .alist_fbuf_deferred_flow_s2(alist_fbuf_deferred_flow_s2),
+    .alist_fbuf_ahead_flow_s2   (alist_fbuf_ahead_flow_s2),
     .ebrr_fbuf_activate_flow_s2 (ebrr_alist_activate_flow_s2),
     .ebrr_fbuf_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
     .ebrr_fbuf_release_flow_s2  (ebrr_flowtab_release_flow_s2),
-    .fbuf_alist_deferred_head_s2(fbuf_alist_deferred_head_s2),
+    .fbuf_alist_ahead_head_s2   (fbuf_alist_ahead_head_s2),
     .fbuf_alist_activate_head_s2(fbuf_alist_activate_head_s2),
     .fbuf_alist_requeue_head_s2 (fbuf_alist_requeue_head_s2),
     .alist_fbuf_dequeue_head_s2 (alist_fbuf_dequeue_head_s2),
@@ -362,8 +362,8 @@ module ro_tm
     .alist_ebrr_occupied         (alist_ebrr_occupied),
     .ebrr_alist_append_valid_s2  (sched_fbuf_append_valid_s2),
     .ebrr_alist_append_flow_s2   (sched_fbuf_append_s2.flow),
-    .alist_fbuf_deferred_flow_s2 (alist_fbuf_deferred_flow_s2),
-    .fbuf_alist_deferred_head_s2 (fbuf_alist_deferred_head_s2),
+    .alist_fbuf_ahead_flow_s2    (alist_fbuf_ahead_flow_s2),
+    .fbuf_alist_ahead_head_s2    (fbuf_alist_ahead_head_s2),
     .fbuf_alist_activate_head_s2 (fbuf_alist_activate_head_s2),
     .fbuf_alist_requeue_head_s2  (fbuf_alist_requeue_head_s2),
     .alist_fbuf_dequeue_head_s2  (alist_fbuf_dequeue_head_s2),

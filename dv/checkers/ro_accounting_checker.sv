@@ -78,8 +78,6 @@ module ro_accounting_checker
     input logic   [NUM_LISTS-1:0]                 list_occupied_q,
     input flow_t                                  list_head_q    [NUM_LISTS],
     input queue_head_t                            list_head_queue_q[NUM_LISTS],
-    input logic                                   list_deferred_q,
-    input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
     input logic                                   engine_ready_q,
@@ -449,7 +447,7 @@ module ro_accounting_checker
     end
   end
 
-  // queue state kept for each list head, the deferred head is looked up instead
+  // queue state kept for each list head
   always_comb begin
     flow_t flow;
     queue_head_t queue;
@@ -457,7 +455,7 @@ module ro_accounting_checker
       flow = list_head_q[list];
       queue = list_head_queue_q[list];
       list_head_error[list] = 1'b0;
-      if (list_occupied_q[list] && !(list_deferred_q && list_deferred_list_q == list_t'(list))) begin
+      if (list_occupied_q[list]) begin
         list_head_error[list] = queue.empty != (packets_q[flow] == '0) ||
             queue.one != (packets_q[flow] == count_t'(1)) ||
             (packets_q[flow] != '0 &&
@@ -814,8 +812,6 @@ bind ro_tm ro_accounting_checker u_accounting_checker (
     .list_occupied_q     (u_alist.occupied_q),
     .list_head_q         (u_alist.head_q),
     .list_head_queue_q   (u_alist.head_queue_q),
-    .list_deferred_q     (u_alist.deferred_q),
-    .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),

@@ -13,7 +13,12 @@ module ro_alist_checker
     input list_t                 dequeue_list,
     input flow_t                 dequeue_flow,
     input logic  [NUM_LISTS-1:0] occupied,
-    input logic  [NUM_LISTS-1:0] dequeue_hit
+    input logic  [NUM_LISTS-1:0] dequeue_hit,
+    input logic  [NUM_LISTS-1:0] second_valid,
+    input logic  [NUM_LISTS-1:0] third_valid,
+    input flow_t                 head          [NUM_LISTS],
+    input flow_t                 second        [NUM_LISTS],
+    input flow_t                 third         [NUM_LISTS]
 );
 
   // reference FIFO per list, arrival entry ahead of the re-enqueue
@@ -21,10 +26,22 @@ module ro_alist_checker
   logic [NUM_LISTS-1:0] shadow_occupied;
   logic expected_valid;
   flow_t expected_flow;
+  logic [NUM_LISTS-1:0] place_error;
 
   always_comb begin
     for (int list = 0; list < NUM_LISTS; list++) begin
       shadow_occupied[list] = shadow[list].size() != 0;
+    end
+  end
+
+  // the first three entries are the list's registered places
+  always_comb begin
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      place_error[list] = second_valid[list] != (shadow[list].size() >= 2) ||
+          third_valid[list] != (shadow[list].size() >= 3) ||
+          (shadow[list].size() >= 1 && head[list] != flow_t'(shadow[list][0])) ||
+          (shadow[list].size() >= 2 && second[list] != flow_t'(shadow[list][1])) ||
+          (shadow[list].size() >= 3 && third[list] != flow_t'(shadow[list][2]));
     end
   end
 
@@ -73,6 +90,8 @@ module ro_alist_checker
   a_dequeue_order :
   assert property (dequeue_valid |-> dequeue_flow == expected_flow);
   // the list found from the early candidates and the requeue is the scheduler's list
+  a_places :
+  assert property (place_error == '0);
   a_dequeue_list :
   assert property (dequeue_hit == (dequeue_valid ? NUM_LISTS'(1) << dequeue_list : '0));
 
@@ -91,5 +110,10 @@ bind ro_alist ro_alist_checker u_alist_checker (
     .dequeue_list  (ebrr_alist_dequeue_list_s2),
     .dequeue_flow  (alist_ebrr_dequeue_flow_s2),
     .occupied      (alist_ebrr_occupied),
-    .dequeue_hit   (dequeue_hit_s2)
+    .dequeue_hit   (dequeue_hit_s2),
+    .second_valid  (second_valid_q),
+    .third_valid   (third_valid_q),
+    .head          (head_q),
+    .second        (second_q),
+    .third         (third_q)
 );

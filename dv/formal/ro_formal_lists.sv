@@ -26,7 +26,11 @@ module ro_formal_lists
     input list_t                       dequeue_list_s2,
     input flow_t                       dequeue_flow_s2,
     input logic        [NUM_LISTS-1:0] occupied_q,
-    input flow_t                       head_now_s2        [NUM_LISTS],
+    input flow_t                       head_q             [NUM_LISTS],
+    input flow_t                       second_q           [NUM_LISTS],
+    input flow_t                       third_q            [NUM_LISTS],
+    input logic        [NUM_LISTS-1:0] second_valid_q,
+    input logic        [NUM_LISTS-1:0] third_valid_q,
     input flow_t                       tail_q             [NUM_LISTS],
     input flow_t                       next_q             [NUM_FLOWS],
     input logic                        next_write0_valid_q,
@@ -35,8 +39,6 @@ module ro_formal_lists
     input logic                        next_write1_valid_q,
     input flow_t                       next_write1_flow_q,
     input flow_t                       next_write1_data_q,
-    input logic                        deferred_q,
-    input flow_t                       deferred_flow_q,
     input logic                        arrival_valid_s2,
     input flow_t                       arrival_flow_s2,
     input logic                        arrival_idle_q
@@ -204,13 +206,21 @@ module ro_formal_lists
       if (rst_n) begin
         assert (members_in_list[list] == length_q[list]);
         assert (occupied_q[list] == (length_q[list] != '0));
+        assert (second_valid_q[list] == (length_q[list] >= list_count_t'(2)));
+        assert (third_valid_q[list] == (length_q[list] >= list_count_t'(3)));
       end
     end
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       if (rst_n && member_q[flow]) begin
         assert (list_count_t'(position_q[flow]) < length_q[member_list_q[flow]]);
         if (position_q[flow] == '0) begin
-          assert (head_now_s2[member_list_q[flow]] == flow_t'(flow));
+          assert (head_q[member_list_q[flow]] == flow_t'(flow));
+        end
+        if (list_count_t'(position_q[flow]) == list_count_t'(1)) begin
+          assert (second_q[member_list_q[flow]] == flow_t'(flow));
+        end
+        if (list_count_t'(position_q[flow]) == list_count_t'(2)) begin
+          assert (third_q[member_list_q[flow]] == flow_t'(flow));
         end
         if (list_count_t'(position_q[flow]) == length_q[member_list_q[flow]] - 1'b1) begin
           assert (tail_q[member_list_q[flow]] == flow_t'(flow));
@@ -224,12 +234,6 @@ module ro_formal_lists
           end
         end
       end
-    end
-    // the successor of a dequeued flow is read from the array without forwarding
-    if (rst_n && deferred_q) begin
-      assert (!member_q[deferred_flow_q]);
-      assert (!(next_write0_valid_q && next_write0_flow_q == deferred_flow_q));
-      assert (!(next_write1_valid_q && next_write1_flow_q == deferred_flow_q));
     end
   end
 
@@ -294,7 +298,11 @@ bind `RO_FORMAL_TARGET ro_formal_lists u_formal_lists (
     .dequeue_list_s2    (ebrr_alist_dequeue_list_s2),
     .dequeue_flow_s2    (alist_ebrr_dequeue_flow_s2),
     .occupied_q         (alist_ebrr_occupied),
-    .head_now_s2        (u_alist.head_now_s2),
+    .head_q             (u_alist.head_q),
+    .second_q           (u_alist.second_q),
+    .third_q            (u_alist.third_q),
+    .second_valid_q     (u_alist.second_valid_q),
+    .third_valid_q      (u_alist.third_valid_q),
     .tail_q             (u_alist.tail_q),
     .next_q             (u_alist.g_next_bank[0].next_q),
     .next_write0_valid_q(u_alist.next_write0_valid_q),
@@ -303,8 +311,6 @@ bind `RO_FORMAL_TARGET ro_formal_lists u_formal_lists (
     .next_write1_valid_q(u_alist.next_write1_valid_q),
     .next_write1_flow_q (u_alist.next_write1_flow_q),
     .next_write1_data_q (u_alist.next_write1_data_q),
-    .deferred_q         (u_alist.deferred_q),
-    .deferred_flow_q    (u_alist.deferred_flow_q),
     .arrival_valid_s2   (ing_sched_arrival_valid_s2),
     .arrival_flow_s2    (ing_sched_arrival_s2.flow),
     .arrival_idle_q     (u_ebrr.arrival_idle_q)

@@ -84,8 +84,8 @@ module tb_sched;
   logic                        alist_flowtab_head_selected_s2;
   flow_t                       alist_ebrr_dequeue_flow_s2;
   logic        [NUM_LISTS-1:0] alist_ebrr_occupied;
-  flow_t                       alist_fbuf_deferred_flow_s2;
-  queue_head_t                 fbuf_alist_deferred_head_s2;
+  flow_t                       alist_fbuf_ahead_flow_s2;
+  queue_head_t                 fbuf_alist_ahead_head_s2;
   queue_head_t                 fbuf_alist_activate_head_s2;
   queue_head_t                 fbuf_alist_requeue_head_s2;
   queue_head_t                 alist_fbuf_dequeue_head_s2;
@@ -208,8 +208,8 @@ module tb_sched;
       .alist_ebrr_occupied           (alist_ebrr_occupied),
       .ebrr_alist_append_valid_s2    (sched_fbuf_append_valid_s2),
       .ebrr_alist_append_flow_s2     (sched_fbuf_append_s2.flow),
-      .alist_fbuf_deferred_flow_s2   (alist_fbuf_deferred_flow_s2),
-      .fbuf_alist_deferred_head_s2   (fbuf_alist_deferred_head_s2),
+      .alist_fbuf_ahead_flow_s2      (alist_fbuf_ahead_flow_s2),
+      .fbuf_alist_ahead_head_s2      (fbuf_alist_ahead_head_s2),
       .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
       .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
       .alist_fbuf_dequeue_head_s2    (alist_fbuf_dequeue_head_s2),
@@ -490,9 +490,9 @@ module tb_sched;
   endfunction
 
   task automatic drive_lookups();
-    fbuf_alist_deferred_head_s2 = model_queue_head(alist_fbuf_deferred_flow_s2);
+    fbuf_alist_ahead_head_s2 = model_queue_head(alist_fbuf_ahead_flow_s2);
     fbuf_alist_activate_head_s2 = model_queue_head(ebrr_alist_activate_flow_s2);
-    fbuf_alist_requeue_head_s2  = model_queue_head(ebrr_alist_requeue_flow_s2);
+    fbuf_alist_requeue_head_s2 = model_queue_head(ebrr_alist_requeue_flow_s2);
   endtask
 
   // the list hands out the popped flow's queue state, which the buffer no longer looks up
@@ -823,7 +823,7 @@ module tb_sched;
     ing_sched_arrival_s2 = '0;
     fbuf_sched_need_s2 = 1'b0;
     fbuf_sched_pop_last_s2 = 1'b0;
-    fbuf_alist_deferred_head_s2 = '0;
+    fbuf_alist_ahead_head_s2 = '0;
     fbuf_alist_activate_head_s2 = '0;
     fbuf_alist_requeue_head_s2 = '0;
     fbuf_pkt_end_valid_s3 = 1'b0;
