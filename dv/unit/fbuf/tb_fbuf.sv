@@ -29,7 +29,7 @@ module tb_fbuf;
   logic sched_fbuf_pop_valid_s2;
   flow_t sched_fbuf_pop_flow_s2;
   logic fbuf_sched_pop_last_s2;
-  queue_head_t fbuf_alist_deferred_head_s2;
+  queue_head_t fbuf_alist_ahead_head_s2;
   queue_head_t fbuf_alist_activate_head_s2;
   queue_head_t fbuf_alist_requeue_head_s2;
   logic pop_appended_s2;
@@ -68,8 +68,8 @@ module tb_fbuf;
       .ebrr_fbuf_activate_flow_s2    (sched_fbuf_append_s2.flow),
       .ebrr_fbuf_requeue_flow_s2     (sched_fbuf_pop_flow_s2),
       .ebrr_fbuf_release_flow_s2     (sched_fbuf_pop_flow_s2),
-      .alist_fbuf_deferred_flow_s2   (sched_fbuf_pop_flow_s2),
-      .fbuf_alist_deferred_head_s2   (fbuf_alist_deferred_head_s2),
+      .alist_fbuf_ahead_flow_s2      (sched_fbuf_pop_flow_s2),
+      .fbuf_alist_ahead_head_s2      (fbuf_alist_ahead_head_s2),
       .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
       .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
       .alist_fbuf_dequeue_head_s2    (fbuf_alist_requeue_head_s2),
