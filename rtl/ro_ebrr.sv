@@ -45,6 +45,11 @@ module ro_ebrr
     input  logic                        flowtab_ebrr_select_parity_error_s3,
     input  logic                        flowtab_ebrr_select_phi_bad_s3,
     input  quantum_t                    flowtab_ebrr_select_quantum_s3,
+    input  logic                        flowtab_ebrr_repair_busy,
+    input  flow_words_t                 flowtab_ebrr_arrival_words_s2,
+    input  flow_words_t                 flowtab_ebrr_release_words_s2,
+    output logic                        ebrr_flowtab_release_pick_valid,
+    output flow_t                       ebrr_flowtab_release_pick_flow,
     output round_t                      ebrr_flowtab_round,
     output logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
     input  logic                        flowtab_ebrr_sweep_parity_error,
@@ -52,9 +57,12 @@ module ro_ebrr
     output logic                        ebrr_alist_activate_valid_s2,
     output flow_t                       ebrr_alist_activate_flow_s2,
     output list_t                       ebrr_alist_activate_list_s2,
+    output flow_words_t                 ebrr_alist_activate_words_s2,
     output logic                        ebrr_alist_requeue_valid_s2,
     output flow_t                       ebrr_alist_requeue_flow_s2,
     output list_t                       ebrr_alist_requeue_list_s2,
+    output flow_words_t                 ebrr_alist_requeue_words_s2,
+    output logic        [NUM_LISTS-1:0] ebrr_alist_requeue_ahead_s2,
     output logic                        ebrr_alist_dequeue_valid_s2,
     output list_t                       ebrr_alist_dequeue_list_s2,
     output logic                        ebrr_alist_requeue_first_s2,
@@ -110,6 +118,10 @@ module ro_ebrr
   credit_t service_credit_q;
   quantum_t service_phi_q;
   logic service_phi_bad_q;
+  logic service_rewrite_dropped_q;
+  logic rewrite_dropped_s2;
+  quantum_t phi_next_s2;
+  flow_words_t charge_words_s2;
   logic phi_bad_s2;
   credit_t quantum_credit_s2;
   credit_t init_credit_s2;
@@ -377,9 +389,56 @@ module ro_ebrr
   assign ebrr_alist_activate_flow_s2 = activate_s2 ? ing_sched_arrival_s2.flow :
                                        release_pick_flow_q;
   assign ebrr_alist_activate_list_s2 = activate_s2 ? activate_list_s2 : rc_list;
+  assign ebrr_alist_activate_words_s2 = activate_s2 ? flowtab_ebrr_arrival_words_s2 :
+                                        flowtab_ebrr_release_words_s2;
   assign ebrr_alist_requeue_valid_s2 = requeue_s2 || release_by_requeue_s2;
   assign ebrr_alist_requeue_flow_s2 = release_by_requeue_s2 ? release_pick_flow_q : service_flow_q;
   assign ebrr_alist_requeue_list_s2 = release_by_requeue_s2 ? rc_list : requeue_list_s2;
+  assign ebrr_alist_requeue_ahead_s2 = release_by_requeue_s2 ? NUM_LISTS'(1) : requeue_ahead_s2;
+  assign ebrr_alist_requeue_words_s2 = release_by_requeue_s2 ? flowtab_ebrr_release_words_s2 :
+                                       charge_words_s2;
+
+`ifndef SYNTHESIS
+  // Test hook. A phi damaged in the flow table while its flow is in service reaches the next
+  // selection through the re-enqueue words, as a read of the table would.
+  logic service_damage;
+
+  /* verilator lint_off BLKSEQ */
+  function automatic void damage_service(input flow_t flow);
+    if (service_valid_q && service_flow_q == flow) begin
+      service_damage = 1'b1;
+    end
+  endfunction
+  /* verilator lint_on BLKSEQ */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || charge_s2) begin
+      service_damage <= 1'b0;
+    end
+  end
+`endif
+
+  // The charged flow's C stays in the flow table's held write, which the lists and the next charge
+  // take a cycle later, so the new credit does not pass through the selection. A damaged phi whose
+  // rewrite could not be queued keeps its flag, so the next selection repeats FlowInit.
+  assign phi_next_s2 = service_first_q && flowtab_ebrr_select_phi_bad_s3 ?
+                       flowtab_ebrr_select_quantum_s3 : phi_s2;
+  assign rewrite_dropped_s2 = service_first_q ?
+                              flowtab_ebrr_select_phi_bad_s3 && flowtab_ebrr_repair_busy :
+                              service_rewrite_dropped_q;
+  always_comb begin
+    charge_words_s2 = '{
+        credit: '0,
+        credit_held: 1'b1,
+        credit_bad: 1'b0,
+        phi: phi_next_s2,
+        phi_bad: rewrite_dropped_s2
+    };
+`ifndef SYNTHESIS
+    charge_words_s2.phi_bad = charge_words_s2.phi_bad || service_damage;
+`endif
+  end
+
   assign ebrr_alist_dequeue_valid_s2 = select_s2;
   assign ebrr_alist_dequeue_list_s2 = select_list_s2;
 
@@ -495,6 +554,10 @@ module ro_ebrr
 
   assign held_visible = quarantined & ~release_request_q & ~release_written;
 
+  // the pick also addresses the release copy of phi, whose data comes with the applied pick
+  assign ebrr_flowtab_release_pick_valid = |release_request_q;
+  assign ebrr_flowtab_release_pick_flow = lowest_flow(release_request_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_backlog_q <= '0;
@@ -506,8 +569,8 @@ module ro_ebrr
     end else begin
       held_backlog_q <= held_backlog_d;
       release_request_q <= release_request_d;
-      release_pick_valid_q <= |release_request_q;
-      release_pick_flow_q <= lowest_flow(release_request_q);
+      release_pick_valid_q <= ebrr_flowtab_release_pick_valid;
+      release_pick_flow_q <= ebrr_flowtab_release_pick_flow;
       held_first_valid_q <= |held_visible;
       held_first_flow_q <= lowest_flow(held_visible);
     end
@@ -545,6 +608,7 @@ module ro_ebrr
       service_backlog_q <= 1'b0;
       service_first_q <= 1'b0;
       service_phi_bad_q <= 1'b0;
+      service_rewrite_dropped_q <= 1'b0;
     end else begin
       service_valid_q   <= service_valid_d;
       service_backlog_q <= service_backlog_d;
@@ -554,6 +618,7 @@ module ro_ebrr
       end
       if (service_first_q) begin
         service_phi_bad_q <= flowtab_ebrr_select_phi_bad_s3;
+        service_rewrite_dropped_q <= rewrite_dropped_s2;
       end
     end
   end

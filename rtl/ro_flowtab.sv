@@ -1,41 +1,50 @@
 module ro_flowtab
   import ro_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     ing_sched_lookup_valid_s1,
-    input  flow_t                    ing_sched_lookup_flow_s1,
-    output logic                     flowtab_ebrr_arrival_fresh_s2,
-    output round_t                   flowtab_ebrr_arrival_ec_s2,
-    output logic                     flowtab_ebrr_arrival_parity_error_s2,
-    input  logic                     ebrr_flowtab_activate_valid_s2,
-    input  flow_t                    ebrr_flowtab_activate_flow_s2,
-    input  logic                     ebrr_flowtab_charge_valid_s2,
-    input  flow_t                    ebrr_flowtab_charge_flow_s2,
-    input  credit_t                  ebrr_flowtab_charge_credit_s2,
-    input  round_t                   ebrr_flowtab_charge_ec_s2,
-    input  logic                     ebrr_flowtab_release_valid_s2,
-    input  flow_t                    ebrr_flowtab_release_flow_s2,
-    input  logic                     ebrr_flowtab_release_queued_s2,
-    input  logic                     ebrr_flowtab_select_valid_s2,
-    input  flow_t                    ebrr_flowtab_select_flow_s2,
-    input  flow_t                    alist_flowtab_head_flow_s2,
-    input  logic                     alist_flowtab_head_selected_s2,
-    output credit_t                  flowtab_ebrr_select_credit_s3,
-    output quantum_t                 flowtab_ebrr_select_phi_s3,
-    output logic                     flowtab_ebrr_select_fresh_s3,
-    output logic                     flowtab_ebrr_select_parity_error_s3,
-    output logic                     flowtab_ebrr_select_phi_bad_s3,
-    output quantum_t                 flowtab_ebrr_select_quantum_s3,
-    input  round_t                   ebrr_flowtab_round,
-    input  logic     [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
-    output logic                     flowtab_ebrr_sweep_parity_error,
-    output flow_t                    flowtab_ebrr_sweep_flow,
-    input  logic                     csr_sched_quantum_write_valid,
-    input  flow_t                    csr_sched_quantum_write_flow,
-    input  quantum_t                 csr_sched_quantum_write_value,
-    input  flow_t                    csr_sched_quantum_read_flow,
-    output quantum_t                 sched_csr_quantum_read_value
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ing_sched_lookup_valid_s1,
+    input  flow_t                       ing_sched_lookup_flow_s1,
+    output logic                        flowtab_ebrr_arrival_fresh_s2,
+    output round_t                      flowtab_ebrr_arrival_ec_s2,
+    output logic                        flowtab_ebrr_arrival_parity_error_s2,
+    input  logic                        ebrr_flowtab_activate_valid_s2,
+    input  flow_t                       ebrr_flowtab_activate_flow_s2,
+    input  logic                        ebrr_flowtab_charge_valid_s2,
+    input  flow_t                       ebrr_flowtab_charge_flow_s2,
+    input  credit_t                     ebrr_flowtab_charge_credit_s2,
+    input  round_t                      ebrr_flowtab_charge_ec_s2,
+    input  logic                        ebrr_flowtab_release_valid_s2,
+    input  flow_t                       ebrr_flowtab_release_flow_s2,
+    input  logic                        ebrr_flowtab_release_queued_s2,
+    input  logic                        ebrr_flowtab_select_valid_s2,
+    input  flow_t                       ebrr_flowtab_select_flow_s2,
+    input  flow_t                       alist_flowtab_head_flow_s2,
+    input  logic                        alist_flowtab_head_selected_s2,
+    input  flow_words_t                 alist_flowtab_select_words_s2,
+    input  flow_t                       alist_flowtab_ahead_flow_s2,
+    output flow_words_t                 flowtab_alist_ahead_words_s2,
+    output credit_t                     flowtab_alist_held_credit,
+    output flow_words_t                 flowtab_ebrr_arrival_words_s2,
+    input  logic                        ebrr_flowtab_release_pick_valid,
+    input  flow_t                       ebrr_flowtab_release_pick_flow,
+    output flow_words_t                 flowtab_ebrr_release_words_s2,
+    output logic                        flowtab_ebrr_repair_busy,
+    output credit_t                     flowtab_ebrr_select_credit_s3,
+    output quantum_t                    flowtab_ebrr_select_phi_s3,
+    output logic                        flowtab_ebrr_select_fresh_s3,
+    output logic                        flowtab_ebrr_select_parity_error_s3,
+    output logic                        flowtab_ebrr_select_phi_bad_s3,
+    output quantum_t                    flowtab_ebrr_select_quantum_s3,
+    input  round_t                      ebrr_flowtab_round,
+    input  logic        [NUM_FLOWS-1:0] ebrr_flowtab_flow_idle,
+    output logic                        flowtab_ebrr_sweep_parity_error,
+    output flow_t                       flowtab_ebrr_sweep_flow,
+    input  logic                        csr_sched_quantum_write_valid,
+    input  flow_t                       csr_sched_quantum_write_flow,
+    input  quantum_t                    csr_sched_quantum_write_value,
+    input  flow_t                       csr_sched_quantum_read_flow,
+    output quantum_t                    sched_csr_quantum_read_value
 );
 
   localparam int MaxArrayBits = 4096;
@@ -108,6 +117,8 @@ module ro_flowtab
   credit_t credit_write_value_q;
   round_t ec_write_value_q;
   logic [CreditWordW-1:0] credit_write_word;
+  credit_t select_held_credit_q;
+  credit_t list_held_credit_q;
   logic [EcWordW-1:0] ec_write_word;
 
   // arrival lookup, read in s1 and used in s2
@@ -118,23 +129,40 @@ module ro_flowtab
   quantum_t lookup_quantum_q;
   logic lookup_forward_q;
   round_t lookup_forward_ec_q;
+  credit_t lookup_forward_credit_q;
+  logic [EcWordW+CreditWordW-1:0] arrival_word_s2;
   logic [EcWordW-1:0] arrival_ec_word_s2;
+  logic [CreditWordW-1:0] arrival_credit_word_s2;
+  credit_t arrival_credit_s2;
   logic arrival_ec_bad_s2;
 
-  // selection read, issued in s2 and used in s3
+  // lookahead read, issued in s2 for the third flow of the first occupied list, used a cycle later
+  logic [CreditWordW-1:0] ahead_credit_word;
+  logic [PhiWordW-1:0] ahead_phi_word;
+  credit_t ahead_credit;
+  quantum_t ahead_phi;
+  logic ahead_credit_hit;
+  logic ahead_phi_write_hit;
+  logic ahead_phi_held_hit;
+  logic ahead_repair_hit;
+  logic ahead_forward_credit_q;
+  credit_t ahead_forward_credit_value_q;
+  logic ahead_forward_phi_q;
+  quantum_t ahead_forward_phi_value_q;
+
+  // release read, issued for the pick being registered and used when the pick is applied
+  logic [PhiWordW-1:0] release_phi_word;
+  logic release_phi_write_hit;
+  logic release_phi_held_hit;
+  logic release_forward_write_q;
+  quantum_t release_forward_write_value_q;
+  logic release_repair_hit;
+
+  // words of the selected flow, registered in s2 and used in s3
   logic select_valid_q;
-  logic select_charge_hit_s2;
-  logic select_write_hit_s2;
-  logic select_forward_charge_q;
-  credit_t select_forward_credit_q;
-  logic select_activate_hit_s2;
-  logic select_repair_hit_s2;
-  logic select_forward_phi_valid_q;
-  quantum_t select_forward_phi_q;
+  flow_words_t select_words_q;
   logic select_fresh_d;
   logic select_fresh_q;
-  logic [CreditWordW-1:0] select_credit_word_s3;
-  logic [PhiWordW-1:0] select_phi_word_s3;
   logic select_credit_bad_s3;
   logic select_phi_bad_s3;
   logic select_fresh_s3;
@@ -149,6 +177,9 @@ module ro_flowtab
   logic phi_write_valid;
   flow_t phi_write_flow;
   quantum_t phi_write_value;
+  logic phi_write_valid_q;
+  flow_t phi_write_flow_q;
+  quantum_t phi_write_value_q;
 
   // aging sweep
   flow_t sweep_flow_q;
@@ -165,14 +196,16 @@ module ro_flowtab
   logic sweep_mark;
 
   // storage
+  // C and phi are read a cycle ahead of the list place that takes them, and a second copy of phi
+  // serves the release. The arrival copy of EC holds C beside it.
   ro_ram_1r1w #(
       .DEPTH(NUM_FLOWS),
       .WIDTH(CreditWordW)
   ) u_credit_ram (
       .clk  (clk),
-      .re   (ebrr_flowtab_select_valid_s2),
-      .raddr(ebrr_flowtab_select_flow_s2),
-      .rdata(select_credit_word_s3),
+      .re   (1'b1),
+      .raddr(alist_flowtab_ahead_flow_s2),
+      .rdata(ahead_credit_word),
       .we   (charge_write_valid_q),
       .waddr(charge_write_flow_q),
       .wmask('1),
@@ -184,28 +217,42 @@ module ro_flowtab
       .WIDTH(PhiWordW)
   ) u_phi_ram (
       .clk  (clk),
-      .re   (ebrr_flowtab_select_valid_s2),
-      .raddr(ebrr_flowtab_select_flow_s2),
-      .rdata(select_phi_word_s3),
-      .we   (phi_write_valid),
-      .waddr(phi_write_flow),
+      .re   (1'b1),
+      .raddr(alist_flowtab_ahead_flow_s2),
+      .rdata(ahead_phi_word),
+      .we   (phi_write_valid_q),
+      .waddr(phi_write_flow_q),
       .wmask('1),
-      .wdata({^phi_write_value, phi_write_value})
+      .wdata({^phi_write_value_q, phi_write_value_q})
+  );
+
+  ro_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(PhiWordW)
+  ) u_phi_release_ram (
+      .clk  (clk),
+      .re   (ebrr_flowtab_release_pick_valid),
+      .raddr(ebrr_flowtab_release_pick_flow),
+      .rdata(release_phi_word),
+      .we   (phi_write_valid_q),
+      .waddr(phi_write_flow_q),
+      .wmask('1),
+      .wdata({^phi_write_value_q, phi_write_value_q})
   );
 
   // two copies of EC give the activation and the sweep a read port each
   ro_ram_1r1w #(
       .DEPTH(NUM_FLOWS),
-      .WIDTH(EcWordW)
+      .WIDTH(EcWordW + CreditWordW)
   ) u_ec_ram (
       .clk  (clk),
       .re   (ing_sched_lookup_valid_s1),
       .raddr(ing_sched_lookup_flow_s1),
-      .rdata(arrival_ec_word_s2),
+      .rdata(arrival_word_s2),
       .we   (charge_write_valid_q),
       .waddr(charge_write_flow_q),
       .wmask('1),
-      .wdata(ec_write_word)
+      .wdata({credit_write_word, ec_write_word})
   );
 
   ro_ram_1r1w #(
@@ -232,16 +279,21 @@ module ro_flowtab
     end
   end
 
+  // The selection and the lists take the held credit from copies of their own, because the write
+  // register's fanout would sit at the start of the charge loop.
   always_ff @(posedge clk) begin
     if (ebrr_flowtab_charge_valid_s2) begin
       charge_write_flow_q <= ebrr_flowtab_charge_flow_s2;
       credit_write_value_q <= ebrr_flowtab_charge_credit_s2;
+      select_held_credit_q <= ebrr_flowtab_charge_credit_s2;
+      list_held_credit_q <= ebrr_flowtab_charge_credit_s2;
       ec_write_value_q <= ebrr_flowtab_charge_ec_s2;
     end
   end
 
   assign credit_write_word = {^credit_write_value_q, credit_write_value_q};
   assign ec_write_word = {^ec_write_value_q, ec_write_value_q};
+  assign flowtab_alist_held_credit = list_held_credit_q;
 
   // arrival: EC, stale and the fresh decision
   assign lookup_charge_hit_s1 = ebrr_flowtab_charge_valid_s2 &&
@@ -266,8 +318,13 @@ module ro_flowtab
     if (ing_sched_lookup_valid_s1) begin
       lookup_quantum_q <= lookup_quantum_s1;
       lookup_forward_ec_q <= lookup_charge_hit_s1 ? ebrr_flowtab_charge_ec_s2 : ec_write_value_q;
+      lookup_forward_credit_q <= lookup_charge_hit_s1 ? ebrr_flowtab_charge_credit_s2 :
+                                 credit_write_value_q;
     end
   end
+
+  assign arrival_ec_word_s2 = arrival_word_s2[EcWordW-1:0];
+  assign arrival_credit_word_s2 = arrival_word_s2[EcWordW+:CreditWordW];
 
   assign flowtab_ebrr_arrival_ec_s2 = lookup_forward_q ? lookup_forward_ec_q :
                                       arrival_ec_word_s2[RC_W-1:0];
@@ -280,39 +337,113 @@ module ro_flowtab
   );
   assign flowtab_ebrr_arrival_parity_error_s2 = lookup_valid_q && arrival_ec_bad_s2;
 
-  // selection read with forwarding of the same cycle's writes
-  assign select_charge_hit_s2 = ebrr_flowtab_charge_valid_s2 &&
-                                ebrr_flowtab_charge_flow_s2 == ebrr_flowtab_select_flow_s2;
-  assign select_write_hit_s2 = charge_write_valid_q &&
-                               charge_write_flow_q == ebrr_flowtab_select_flow_s2;
+  // an activated flow takes its phi from the quantum that the activation writes
+  assign arrival_credit_s2 = lookup_forward_q ? lookup_forward_credit_q :
+                            credit_t'(arrival_credit_word_s2[CREDIT_W-1:0]);
+  assign flowtab_ebrr_arrival_words_s2 = '{
+          credit: arrival_credit_s2,
+          credit_held: 1'b0,
+          credit_bad: !lookup_forward_q && ^arrival_credit_word_s2,
+          phi: lookup_quantum_q,
+          phi_bad: 1'b0
+      };
+
+  // lookahead read with the writes that it misses: the held charge write, the phi write of its
+  // cycle and the held one, and a pending phi rewrite
+  assign ahead_credit_hit = charge_write_valid_q &&
+                            charge_write_flow_q == alist_flowtab_ahead_flow_s2;
+  assign ahead_phi_write_hit = phi_write_valid && phi_write_flow == alist_flowtab_ahead_flow_s2;
+  assign ahead_phi_held_hit = phi_write_valid_q && phi_write_flow_q == alist_flowtab_ahead_flow_s2;
+  assign ahead_repair_hit = repair_valid_q && repair_flow_q == alist_flowtab_ahead_flow_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ahead_forward_credit_q <= 1'b0;
+      ahead_forward_phi_q <= 1'b0;
+    end else begin
+      ahead_forward_credit_q <= ahead_credit_hit;
+      ahead_forward_phi_q <= ahead_phi_write_hit || ahead_phi_held_hit || ahead_repair_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ahead_forward_credit_value_q <= credit_write_value_q;
+    if (ahead_phi_write_hit) begin
+      ahead_forward_phi_value_q <= phi_write_value;
+    end else if (ahead_phi_held_hit) begin
+      ahead_forward_phi_value_q <= phi_write_value_q;
+    end else begin
+      ahead_forward_phi_value_q <= repair_value_q;
+    end
+  end
+
+  assign ahead_credit = ahead_forward_credit_q ? ahead_forward_credit_value_q :
+                        credit_t'(ahead_credit_word[CREDIT_W-1:0]);
+  assign ahead_phi = ahead_forward_phi_q ? ahead_forward_phi_value_q :
+                     ahead_phi_word[QUANTUM_W-1:0];
+  assign flowtab_alist_ahead_words_s2 = '{
+          credit: ahead_credit,
+          credit_held: 1'b0,
+          credit_bad: !ahead_forward_credit_q && ^ahead_credit_word,
+          phi: ahead_phi,
+          phi_bad: !ahead_forward_phi_q && ^ahead_phi_word
+      };
+
+  // release read with the phi write of its cycle and a pending rewrite of the released flow
+  assign release_phi_write_hit = phi_write_valid && phi_write_flow == ebrr_flowtab_release_pick_flow;
+  assign release_phi_held_hit = phi_write_valid_q &&
+                                phi_write_flow_q == ebrr_flowtab_release_pick_flow;
+  assign release_repair_hit = repair_valid_q && repair_flow_q == ebrr_flowtab_release_flow_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_forward_write_q <= 1'b0;
+    end else if (ebrr_flowtab_release_pick_valid) begin
+      release_forward_write_q <= release_phi_write_hit || release_phi_held_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebrr_flowtab_release_pick_valid) begin
+      release_forward_write_value_q <= release_phi_write_hit ? phi_write_value : phi_write_value_q;
+    end
+  end
+
+  // a released flow is fresh, so its C is not used
+  always_comb begin
+    flowtab_ebrr_release_words_s2 = '{
+        credit: '0,
+        credit_held: 1'b0,
+        credit_bad: 1'b0,
+        phi: release_phi_word[QUANTUM_W-1:0],
+        phi_bad: ^release_phi_word
+    };
+    if (release_forward_write_q) begin
+      flowtab_ebrr_release_words_s2.phi = release_forward_write_value_q;
+      flowtab_ebrr_release_words_s2.phi_bad = 1'b0;
+    end
+    if (release_repair_hit) begin
+      flowtab_ebrr_release_words_s2.phi = repair_value_q;
+      flowtab_ebrr_release_words_s2.phi_bad = 1'b0;
+    end
+  end
+
+  // selection, its words registered in s2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       select_valid_q <= 1'b0;
-      select_flow_q <= '0;
-      select_forward_charge_q <= 1'b0;
-      select_forward_phi_valid_q <= 1'b0;
+      select_flow_q  <= '0;
     end else begin
       select_valid_q <= ebrr_flowtab_select_valid_s2;
       if (ebrr_flowtab_select_valid_s2) begin
         select_flow_q <= ebrr_flowtab_select_flow_s2;
-        select_forward_charge_q <= select_charge_hit_s2 || select_write_hit_s2;
-        select_forward_phi_valid_q <= select_activate_hit_s2 || select_repair_hit_s2;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (ebrr_flowtab_select_valid_s2) begin
-      select_forward_credit_q <= select_charge_hit_s2 ? ebrr_flowtab_charge_credit_s2 :
-                                 credit_write_value_q;
-      if (select_activate_hit_s2) begin
-        select_forward_phi_q <= lookup_quantum_q;
-      end else if (repair_found_s3 && select_flow_q == ebrr_flowtab_select_flow_s2) begin
-        select_forward_phi_q <= flowtab_ebrr_select_quantum_s3;
-      end else begin
-        select_forward_phi_q <= repair_value_q;
-      end
+      select_words_q <= alist_flowtab_select_words_s2;
       select_fresh_q <= select_fresh_d;
     end
   end
@@ -336,14 +467,13 @@ module ro_flowtab
   end
 
   assign select_fresh_s3 = select_fresh_q;
-  assign select_credit_bad_s3 = !select_forward_charge_q && !select_fresh_s3 &&
-                                ^select_credit_word_s3;
-  assign select_phi_bad_s3 = !select_forward_phi_valid_q && ^select_phi_word_s3;
+  assign select_credit_bad_s3 = !select_fresh_s3 && select_words_q.credit_bad;
+  assign select_phi_bad_s3 = select_words_q.phi_bad;
 
-  assign flowtab_ebrr_select_credit_s3 = select_forward_charge_q ? select_forward_credit_q :
-                                         credit_t'(select_credit_word_s3[CREDIT_W-1:0]);
-  assign flowtab_ebrr_select_phi_s3 = select_forward_phi_valid_q ? select_forward_phi_q :
-                                      select_phi_word_s3[QUANTUM_W-1:0];
+  // a re-enqueued flow passed straight through takes its C from the held charge write
+  assign flowtab_ebrr_select_credit_s3 = select_words_q.credit_held ? select_held_credit_q :
+                                         select_words_q.credit;
+  assign flowtab_ebrr_select_phi_s3 = select_words_q.phi;
 
   // a damaged credit is replaced by a full quantum
   assign flowtab_ebrr_select_fresh_s3 = select_fresh_s3 || select_credit_bad_s3;
@@ -352,11 +482,8 @@ module ro_flowtab
   assign flowtab_ebrr_select_phi_bad_s3 = select_valid_q && select_phi_bad_s3;
 
   // The rewrite of a damaged phi waits for a cycle without an activation, and reads forward it
-  // until then. A second damaged phi found meanwhile is rewritten after its next selection.
-  assign select_activate_hit_s2 = ebrr_flowtab_activate_valid_s2 &&
-                                  ebrr_flowtab_activate_flow_s2 == ebrr_flowtab_select_flow_s2;
-  assign select_repair_hit_s2 = (repair_valid_q && repair_flow_q == ebrr_flowtab_select_flow_s2) ||
-                                (repair_found_s3 && select_flow_q == ebrr_flowtab_select_flow_s2);
+  // until then. A second damaged phi found meanwhile is rewritten after its next selection, and
+  // an activation of the flow drops the rewrite, since it writes phi itself.
   assign repair_found_s3 = flowtab_ebrr_select_phi_bad_s3 && !repair_valid_q;
   assign repair_write = repair_valid_q && !ebrr_flowtab_activate_valid_s2;
 
@@ -389,7 +516,26 @@ module ro_flowtab
     end
   end
 
+  assign flowtab_ebrr_repair_busy = repair_valid_q;
+
   assign phi_write_valid = ebrr_flowtab_activate_valid_s2 || repair_write;
+
+  // The phi copies are written a cycle late from flops, as the charge is, because the activation
+  // decides the write late for the macro pins. Every phi read forwards the held write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phi_write_valid_q <= 1'b0;
+    end else begin
+      phi_write_valid_q <= phi_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phi_write_valid) begin
+      phi_write_flow_q  <= phi_write_flow;
+      phi_write_value_q <= phi_write_value;
+    end
+  end
   assign phi_write_flow = ebrr_flowtab_activate_valid_s2 ? ebrr_flowtab_activate_flow_s2 :
                           repair_flow_q;
   assign phi_write_value = ebrr_flowtab_activate_valid_s2 ? lookup_quantum_q : repair_value_q;

@@ -161,6 +161,16 @@ package ro_pkg;
     logic one;
   } queue_head_t;
 
+  // C and phi of a flow, carried beside it in the lists and into the charge. A set held flag
+  // means that C is the flow table's held charge write, taken in the next cycle.
+  typedef struct packed {
+    credit_t  credit;
+    logic     credit_held;
+    logic     credit_bad;
+    quantum_t phi;
+    logic     phi_bad;
+  } flow_words_t;
+
   // buffer to scheduler, ingress and guard, issued in the cycle the packet's end is decided
   typedef struct packed {
     flow_t flow;

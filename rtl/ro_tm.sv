@@ -244,6 +244,18 @@ module ro_tm
   logic                 alist_flowtab_head_selected_s2;
   flow_t                alist_ebrr_dequeue_flow_s2;
   logic [NUM_LISTS-1:0] alist_ebrr_occupied;
+  logic                 flowtab_ebrr_repair_busy;
+  flow_words_t          flowtab_ebrr_arrival_words_s2;
+  flow_words_t          flowtab_ebrr_release_words_s2;
+  logic                 ebrr_flowtab_release_pick_valid;
+  flow_t                ebrr_flowtab_release_pick_flow;
+  flow_words_t          ebrr_alist_activate_words_s2;
+  flow_words_t          ebrr_alist_requeue_words_s2;
+  logic [NUM_LISTS-1:0] ebrr_alist_requeue_ahead_s2;
+  flow_t                alist_flowtab_ahead_flow_s2;
+  flow_words_t          flowtab_alist_ahead_words_s2;
+  credit_t              flowtab_alist_held_credit;
+  flow_words_t          alist_flowtab_select_words_s2;
 
   ro_ebrr u_ebrr (
     .clk                                 (clk),
@@ -281,6 +293,11 @@ module ro_tm
     .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
     .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
     .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
+    .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
+    .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+    .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+    .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+    .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
     .ebrr_flowtab_round                  (ebrr_flowtab_round),
     .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
     .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -288,9 +305,12 @@ module ro_tm
     .ebrr_alist_activate_valid_s2        (ebrr_alist_activate_valid_s2),
     .ebrr_alist_activate_flow_s2         (ebrr_alist_activate_flow_s2),
     .ebrr_alist_activate_list_s2         (ebrr_alist_activate_list_s2),
+    .ebrr_alist_activate_words_s2        (ebrr_alist_activate_words_s2),
     .ebrr_alist_requeue_valid_s2         (ebrr_alist_requeue_valid_s2),
     .ebrr_alist_requeue_flow_s2          (ebrr_alist_requeue_flow_s2),
     .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
+    .ebrr_alist_requeue_words_s2         (ebrr_alist_requeue_words_s2),
+    .ebrr_alist_requeue_ahead_s2         (ebrr_alist_requeue_ahead_s2),
     .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
     .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
     .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
@@ -326,6 +346,15 @@ module ro_tm
     .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
     .alist_flowtab_head_flow_s2          (alist_flowtab_head_flow_s2),
     .alist_flowtab_head_selected_s2      (alist_flowtab_head_selected_s2),
+    .alist_flowtab_select_words_s2       (alist_flowtab_select_words_s2),
+    .alist_flowtab_ahead_flow_s2         (alist_flowtab_ahead_flow_s2),
+    .flowtab_alist_ahead_words_s2        (flowtab_alist_ahead_words_s2),
+    .flowtab_alist_held_credit           (flowtab_alist_held_credit),
+    .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+    .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+    .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
+    .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+    .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
     .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
     .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
     .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -352,6 +381,7 @@ module ro_tm
     .ebrr_alist_requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
     .ebrr_alist_requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
     .ebrr_alist_requeue_list_s2  (ebrr_alist_requeue_list_s2),
+    .ebrr_alist_requeue_ahead_s2 (ebrr_alist_requeue_ahead_s2),
     .ebrr_alist_dequeue_valid_s2 (ebrr_alist_dequeue_valid_s2),
     .ebrr_alist_dequeue_list_s2  (ebrr_alist_dequeue_list_s2),
     .ebrr_alist_round_list       (ebrr_flowtab_round[LIST_W-1:0]),
@@ -367,7 +397,13 @@ module ro_tm
     .fbuf_alist_activate_head_s2 (fbuf_alist_activate_head_s2),
     .fbuf_alist_requeue_head_s2  (fbuf_alist_requeue_head_s2),
     .alist_fbuf_dequeue_head_s2  (alist_fbuf_dequeue_head_s2),
-    .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2)
+    .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2),
+    .ebrr_alist_activate_words_s2(ebrr_alist_activate_words_s2),
+    .ebrr_alist_requeue_words_s2 (ebrr_alist_requeue_words_s2),
+    .alist_flowtab_ahead_flow_s2 (alist_flowtab_ahead_flow_s2),
+    .flowtab_alist_ahead_words_s2(flowtab_alist_ahead_words_s2),
+    .flowtab_alist_held_credit   (flowtab_alist_held_credit),
+    .alist_flowtab_select_words_s2(alist_flowtab_select_words_s2)
   );
 
   ro_egress u_egress (

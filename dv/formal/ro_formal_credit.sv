@@ -27,7 +27,6 @@ module ro_formal_credit
     input logic     [NUM_FLOWS-1:0] stale_q,
     input logic                     select_valid_s3,
     input flow_t                    select_flow_s3,
-    input logic                     select_forward_s3,
     input logic                     select_fresh_s3,
     input logic                     select_credit_bad_s3,
     input credit_t                  select_credit_s3
@@ -119,10 +118,9 @@ module ro_formal_credit
     end
   end
 
-  // the table returns the stored credit wherever it is used
+  // the selection brings the stored credit wherever it is used
   always_comb begin
-    if (rst_n && select_valid_s3 && !select_forward_s3 && !select_fresh_s3 &&
-        !select_credit_bad_s3) begin
+    if (rst_n && select_valid_s3 && !select_fresh_s3 && !select_credit_bad_s3) begin
       assert (select_credit_s3 == stored_credit_q[select_flow_s3]);
     end
   end
@@ -160,8 +158,7 @@ bind `RO_FORMAL_TARGET ro_formal_credit u_formal_credit (
     .stale_q             (u_flowtab.stale_q),
     .select_valid_s3     (u_flowtab.select_valid_q),
     .select_flow_s3      (u_flowtab.select_flow_q),
-    .select_forward_s3   (u_flowtab.select_forward_charge_q),
     .select_fresh_s3     (u_flowtab.select_fresh_s3),
     .select_credit_bad_s3(u_flowtab.select_credit_bad_s3),
-    .select_credit_s3    (u_flowtab.select_credit_word_s3[ro_pkg::CREDIT_W-1:0])
+    .select_credit_s3    (flowtab_ebrr_select_credit_s3)
 );

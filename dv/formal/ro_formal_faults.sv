@@ -1,61 +1,81 @@
 module ro_formal_faults
   import ro_pkg::*;
 (
-    input logic                   clk,
-    input logic                   select_valid_s2,
-    input flow_t                  select_flow_s2,
-    input logic                   select_valid_s3,
-    input logic                   credit_write_valid,
-    input flow_t                  credit_write_flow,
-    input logic     [ CREDIT_W:0] credit_write_word,
-    input logic                   phi_write_valid,
-    input flow_t                  phi_write_flow,
-    input quantum_t               phi_write_value,
-    input logic     [ CREDIT_W:0] credit_read_word_s3,
-    input logic     [QUANTUM_W:0] phi_read_word_s3
+    input logic        clk,
+    input logic        select_valid_s2,
+    input flow_t       select_flow_s2,
+    input flow_words_t select_words_s2,
+    input logic        activate_valid_s2,
+    input flow_t       activate_flow_s2,
+    input flow_words_t activate_words_s2,
+    input logic        requeue_valid_s2,
+    input flow_t       requeue_flow_s2,
+    input flow_words_t requeue_words_s2,
+    input logic        charge_valid_s2,
+    input flow_t       charge_flow_s2,
+    input credit_t     charge_credit_s2,
+    input logic        phi_write_valid,
+    input flow_t       phi_write_flow,
+    input quantum_t    phi_write_value,
+    input logic        repair_valid_q,
+    input flow_t       repair_flow_q,
+    input quantum_t    repair_value_q
 );
 
-  // table words as written, read before the write of the same edge like the RAMs
-  logic [CREDIT_W:0] credit_word_q[NUM_FLOWS];
-  logic [QUANTUM_W:0] phi_word_q[NUM_FLOWS];
-  logic [CREDIT_W:0] credit_expected_s3;
-  logic [QUANTUM_W:0] phi_expected_s3;
+  // table contents as written, C at its charge and phi at its write port
+  credit_t credit_q[NUM_FLOWS];
+  quantum_t phi_q[NUM_FLOWS];
+  quantum_t phi_now_s2;
 
   always_ff @(posedge clk) begin
-    if (credit_write_valid) begin
-      credit_word_q[credit_write_flow] <= credit_write_word;
+    if (charge_valid_s2) begin
+      credit_q[charge_flow_s2] <= charge_credit_s2;
     end
     if (phi_write_valid) begin
-      phi_word_q[phi_write_flow] <= {^phi_write_value, phi_write_value};
-    end
-    if (select_valid_s2) begin
-      credit_expected_s3 <= credit_word_q[select_flow_s2];
-      phi_expected_s3 <= phi_word_q[select_flow_s2];
+      phi_q[phi_write_flow] <= phi_write_value;
     end
   end
 
-  // The RAM outputs are cut in the proof script. A read returns the stored word or any word
-  // with wrong parity, which is the damage the table can detect.
+  // The lists are free in this proof. A list head brings the words held for it, which are the
+  // table's C and phi (a pending rewrite counts as written) or a word flagged as damaged, the
+  // damage that the parity check can find. An activated or re-enqueued flow brings its port's.
+  assign phi_now_s2 = repair_valid_q && repair_flow_q == select_flow_s2 ? repair_value_q :
+                      phi_q[select_flow_s2];
+
   always_comb begin
-    if (select_valid_s3) begin
-      assume (credit_read_word_s3 == credit_expected_s3 || ^credit_read_word_s3);
-      assume (phi_read_word_s3 == phi_expected_s3 || ^phi_read_word_s3);
+    if (select_valid_s2) begin
+      if (activate_valid_s2 && activate_flow_s2 == select_flow_s2) begin
+        assume (select_words_s2 == activate_words_s2);
+      end else if (requeue_valid_s2 && requeue_flow_s2 == select_flow_s2) begin
+        assume (select_words_s2 == requeue_words_s2);
+      end else begin
+        assume (!select_words_s2.credit_held);
+        assume (select_words_s2.credit == credit_q[select_flow_s2] || select_words_s2.credit_bad);
+        assume (select_words_s2.phi == phi_now_s2 || select_words_s2.phi_bad);
+      end
     end
   end
 
 endmodule
 
 bind ro_formal_scheduler ro_formal_faults u_formal_faults (
-    .clk                (clk),
-    .select_valid_s2    (ebrr_flowtab_select_valid_s2),
-    .select_flow_s2     (ebrr_flowtab_select_flow_s2),
-    .select_valid_s3    (u_flowtab.select_valid_q),
-    .credit_write_valid (u_flowtab.charge_write_valid_q),
-    .credit_write_flow  (u_flowtab.charge_write_flow_q),
-    .credit_write_word  (u_flowtab.credit_write_word),
-    .phi_write_valid    (u_flowtab.phi_write_valid),
-    .phi_write_flow     (u_flowtab.phi_write_flow),
-    .phi_write_value    (u_flowtab.phi_write_value),
-    .credit_read_word_s3(u_flowtab.select_credit_word_s3),
-    .phi_read_word_s3   (u_flowtab.select_phi_word_s3)
+    .clk              (clk),
+    .select_valid_s2  (ebrr_flowtab_select_valid_s2),
+    .select_flow_s2   (ebrr_flowtab_select_flow_s2),
+    .select_words_s2  (alist_flowtab_select_words_s2),
+    .activate_valid_s2(ebrr_alist_activate_valid_s2),
+    .activate_flow_s2 (ebrr_alist_activate_flow_s2),
+    .activate_words_s2(ebrr_alist_activate_words_s2),
+    .requeue_valid_s2 (ebrr_alist_requeue_valid_s2),
+    .requeue_flow_s2  (ebrr_alist_requeue_flow_s2),
+    .requeue_words_s2 (ebrr_alist_requeue_words_s2),
+    .charge_valid_s2  (ebrr_flowtab_charge_valid_s2),
+    .charge_flow_s2   (ebrr_flowtab_charge_flow_s2),
+    .charge_credit_s2 (ebrr_flowtab_charge_credit_s2),
+    .phi_write_valid  (u_flowtab.phi_write_valid),
+    .phi_write_flow   (u_flowtab.phi_write_flow),
+    .phi_write_value  (u_flowtab.phi_write_value),
+    .repair_valid_q   (u_flowtab.repair_valid_q),
+    .repair_flow_q    (u_flowtab.repair_flow_q),
+    .repair_value_q   (u_flowtab.repair_value_q)
 );

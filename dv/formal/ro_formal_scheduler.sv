@@ -3,34 +3,36 @@
 module ro_formal_scheduler
   import ro_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     head_valid_s1,
-    input flow_t                    head_flow_s1,
-    input addr_t                    head_addr_s1,
-    input logic                     head_single_s1,
-    input logic                     tail_read_s3,
-    input len_t                     tail_len_s3,
-    input logic                     tail_ecc_error_s3,
-    input logic                     tail_added_s3,
-    input logic                     quarantine_hold,
-    input logic                     release_valid,
-    input flow_t                    release_flow,
-    input logic                     quantum_write_valid,
-    input flow_t                    quantum_write_flow,
-    input quantum_t                 quantum_write_value,
-    input flow_t                    quantum_read_flow,
-    input logic                     table_fresh_s2,
-    input round_t                   table_ec_s2,
-    input credit_t                  table_credit_s3,
-    input quantum_t                 table_phi_s3,
-    input logic                     table_fresh_s3,
-    input logic                     table_parity_error,
-    input logic                     table_phi_bad_s3,
-    input quantum_t                 table_quantum_s3,
-    input flow_t                    table_sweep_flow,
-    input flow_t                    list_head_s2,
-    input logic     [NUM_LISTS-1:0] list_occupied
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        head_valid_s1,
+    input flow_t                       head_flow_s1,
+    input addr_t                       head_addr_s1,
+    input logic                        head_single_s1,
+    input logic                        tail_read_s3,
+    input len_t                        tail_len_s3,
+    input logic                        tail_ecc_error_s3,
+    input logic                        tail_added_s3,
+    input logic                        quarantine_hold,
+    input logic                        release_valid,
+    input flow_t                       release_flow,
+    input logic                        quantum_write_valid,
+    input flow_t                       quantum_write_flow,
+    input quantum_t                    quantum_write_value,
+    input flow_t                       quantum_read_flow,
+    input logic                        table_fresh_s2,
+    input round_t                      table_ec_s2,
+    input credit_t                     table_credit_s3,
+    input quantum_t                    table_phi_s3,
+    input logic                        table_fresh_s3,
+    input logic                        table_parity_error,
+    input logic                        table_phi_bad_s3,
+    input quantum_t                    table_quantum_s3,
+    input flow_t                       table_sweep_flow,
+    input flow_t                       list_head_s2,
+    input flow_words_t                 list_words_s2,
+    input flow_t                       list_ahead_flow_s2,
+    input logic        [NUM_LISTS-1:0] list_occupied
 );
 
   logic rst_sync_n;
@@ -102,6 +104,18 @@ module ro_formal_scheduler
   logic ebrr_alist_requeue_first_s2;
   flow_t alist_ebrr_dequeue_flow_s2;
   logic [NUM_LISTS-1:0] alist_ebrr_occupied;
+  logic flowtab_ebrr_repair_busy;
+  flow_words_t flowtab_ebrr_arrival_words_s2;
+  flow_words_t flowtab_ebrr_release_words_s2;
+  logic ebrr_flowtab_release_pick_valid;
+  flow_t ebrr_flowtab_release_pick_flow;
+  flow_words_t ebrr_alist_activate_words_s2;
+  flow_words_t ebrr_alist_requeue_words_s2;
+  logic [NUM_LISTS-1:0] ebrr_alist_requeue_ahead_s2;
+  flow_t alist_flowtab_ahead_flow_s2;
+  flow_words_t flowtab_alist_ahead_words_s2;
+  credit_t flowtab_alist_held_credit;
+  flow_words_t alist_flowtab_select_words_s2;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -263,6 +277,11 @@ module ro_formal_scheduler
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
       .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
       .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
+      .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
+      .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+      .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+      .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+      .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -270,9 +289,12 @@ module ro_formal_scheduler
       .ebrr_alist_activate_valid_s2        (ebrr_alist_activate_valid_s2),
       .ebrr_alist_activate_flow_s2         (ebrr_alist_activate_flow_s2),
       .ebrr_alist_activate_list_s2         (ebrr_alist_activate_list_s2),
+      .ebrr_alist_activate_words_s2        (ebrr_alist_activate_words_s2),
       .ebrr_alist_requeue_valid_s2         (ebrr_alist_requeue_valid_s2),
       .ebrr_alist_requeue_flow_s2          (ebrr_alist_requeue_flow_s2),
       .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_requeue_words_s2         (ebrr_alist_requeue_words_s2),
+      .ebrr_alist_requeue_ahead_s2         (ebrr_alist_requeue_ahead_s2),
       .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
       .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
@@ -301,6 +323,11 @@ module ro_formal_scheduler
   assign flowtab_ebrr_sweep_parity_error = table_parity_error;
   assign flowtab_ebrr_sweep_flow = table_sweep_flow;
   assign sched_csr_quantum_read_value = '0;
+  assign flowtab_ebrr_repair_busy = 1'b0;
+  assign flowtab_ebrr_arrival_words_s2 = '0;
+  assign flowtab_ebrr_release_words_s2 = '0;
+  assign flowtab_alist_ahead_words_s2 = '0;
+  assign flowtab_alist_held_credit = '0;
 `else
   ro_flowtab u_flowtab (
       .clk                                 (clk),
@@ -323,6 +350,15 @@ module ro_formal_scheduler
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .alist_flowtab_head_flow_s2          (alist_ebrr_dequeue_flow_s2),
       .alist_flowtab_head_selected_s2      (1'b1),
+      .alist_flowtab_select_words_s2       (alist_flowtab_select_words_s2),
+      .alist_flowtab_ahead_flow_s2         (alist_flowtab_ahead_flow_s2),
+      .flowtab_alist_ahead_words_s2        (flowtab_alist_ahead_words_s2),
+      .flowtab_alist_held_credit           (flowtab_alist_held_credit),
+      .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+      .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+      .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
+      .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+      .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -345,6 +381,8 @@ module ro_formal_scheduler
   // the credit proof takes the list order from the list proof: a dequeue returns a queued flow
   assign alist_ebrr_dequeue_flow_s2 = list_head_s2;
   assign alist_ebrr_occupied = list_occupied;
+  assign alist_flowtab_select_words_s2 = list_words_s2;
+  assign alist_flowtab_ahead_flow_s2 = list_ahead_flow_s2;
 
   always_comb begin
     if (ebrr_alist_dequeue_valid_s2) begin
@@ -364,6 +402,7 @@ module ro_formal_scheduler
       .ebrr_alist_requeue_valid_s2   (ebrr_alist_requeue_valid_s2),
       .ebrr_alist_requeue_flow_s2    (ebrr_alist_requeue_flow_s2),
       .ebrr_alist_requeue_list_s2    (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_requeue_ahead_s2   (ebrr_alist_requeue_ahead_s2),
       .ebrr_alist_dequeue_valid_s2   (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2    (ebrr_alist_dequeue_list_s2),
       .ebrr_alist_round_list         (ebrr_flowtab_round[LIST_W-1:0]),
@@ -379,7 +418,13 @@ module ro_formal_scheduler
       .fbuf_alist_activate_head_s2   ('0),
       .fbuf_alist_requeue_head_s2    ('0),
       .alist_fbuf_dequeue_head_s2    (),
-      .alist_fbuf_dequeue_appended_s2()
+      .alist_fbuf_dequeue_appended_s2(),
+      .ebrr_alist_activate_words_s2  (ebrr_alist_activate_words_s2),
+      .ebrr_alist_requeue_words_s2   (ebrr_alist_requeue_words_s2),
+      .alist_flowtab_ahead_flow_s2   (alist_flowtab_ahead_flow_s2),
+      .flowtab_alist_ahead_words_s2  (flowtab_alist_ahead_words_s2),
+      .flowtab_alist_held_credit     (flowtab_alist_held_credit),
+      .alist_flowtab_select_words_s2 (alist_flowtab_select_words_s2)
   );
 `endif
 

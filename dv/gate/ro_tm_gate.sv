@@ -73,6 +73,8 @@ module ro_tm
   ro_gate_fbuf u_fbuf ();
   ro_gate_egress u_egress ();
   ro_gate_flowtab u_flowtab ();
+  ro_gate_alist u_alist ();
+  ro_gate_ebrr u_ebrr ();
 
 endmodule
 
@@ -95,4 +97,19 @@ endmodule
 
 module ro_gate_flowtab;
   ro_gate_ram u_credit_ram ();
+  ro_gate_ram u_phi_ram ();
+  ro_gate_ram u_phi_release_ram ();
+  ro_gate_ram u_ec_ram ();
+endmodule
+
+module ro_gate_alist;
+  task automatic damage_words(input int unsigned flow, input bit credit, input bit phi);
+    $error("gate: the list places cannot be damaged in the netlist (flow %0d)", flow);
+  endtask
+endmodule
+
+module ro_gate_ebrr;
+  task automatic damage_service(input int unsigned flow);
+    $error("gate: the service registers cannot be damaged in the netlist (flow %0d)", flow);
+  endtask
 endmodule

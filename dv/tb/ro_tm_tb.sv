@@ -4405,6 +4405,8 @@ module ro_tm_tb;
       wait_drain();
       model.note_credit_fault(flow);
       dut.u_flowtab.u_credit_ram.flip_bit(flow, round);
+      dut.u_flowtab.u_ec_ram.flip_bit(flow, RC_W + 1 + round);
+      dut.u_alist.damage_words(flow, 1'b1, 1'b0);
       expected_count[CntFlowtabParity]++;
 
       // both flows backlogged behind a packet that holds the link, in 1-flit packets
@@ -4546,6 +4548,9 @@ module ro_tm_tb;
 
     if (phi_fault) begin
       dut.u_flowtab.u_phi_ram.flip_bit(FarA, 0);
+      dut.u_flowtab.u_phi_release_ram.flip_bit(FarA, 0);
+      dut.u_alist.damage_words(FarA, 1'b0, 1'b1);
+      dut.u_ebrr.damage_service(FarA);
       model.note_phi_fault(FarA);
       expected_count[CntFlowtabParity]++;
     end else if (watch_entry < 0) begin

@@ -84,6 +84,18 @@ module tb_sched;
   logic                        alist_flowtab_head_selected_s2;
   flow_t                       alist_ebrr_dequeue_flow_s2;
   logic        [NUM_LISTS-1:0] alist_ebrr_occupied;
+  logic                        flowtab_ebrr_repair_busy;
+  flow_words_t                 flowtab_ebrr_arrival_words_s2;
+  flow_words_t                 flowtab_ebrr_release_words_s2;
+  logic                        ebrr_flowtab_release_pick_valid;
+  flow_t                       ebrr_flowtab_release_pick_flow;
+  flow_words_t                 ebrr_alist_activate_words_s2;
+  flow_words_t                 ebrr_alist_requeue_words_s2;
+  logic        [NUM_LISTS-1:0] ebrr_alist_requeue_ahead_s2;
+  flow_t                       alist_flowtab_ahead_flow_s2;
+  flow_words_t                 flowtab_alist_ahead_words_s2;
+  credit_t                     flowtab_alist_held_credit;
+  flow_words_t                 alist_flowtab_select_words_s2;
   flow_t                       alist_fbuf_ahead_flow_s2;
   queue_head_t                 fbuf_alist_ahead_head_s2;
   queue_head_t                 fbuf_alist_activate_head_s2;
@@ -127,6 +139,11 @@ module tb_sched;
       .flowtab_ebrr_select_parity_error_s3 (flowtab_ebrr_select_parity_error_s3),
       .flowtab_ebrr_select_phi_bad_s3      (flowtab_ebrr_select_phi_bad_s3),
       .flowtab_ebrr_select_quantum_s3      (flowtab_ebrr_select_quantum_s3),
+      .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
+      .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+      .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+      .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+      .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
       .ebrr_flowtab_round                  (ebrr_flowtab_round),
       .ebrr_flowtab_flow_idle              (ebrr_flowtab_flow_idle),
       .flowtab_ebrr_sweep_parity_error     (flowtab_ebrr_sweep_parity_error),
@@ -134,9 +151,12 @@ module tb_sched;
       .ebrr_alist_activate_valid_s2        (ebrr_alist_activate_valid_s2),
       .ebrr_alist_activate_flow_s2         (ebrr_alist_activate_flow_s2),
       .ebrr_alist_activate_list_s2         (ebrr_alist_activate_list_s2),
+      .ebrr_alist_activate_words_s2        (ebrr_alist_activate_words_s2),
       .ebrr_alist_requeue_valid_s2         (ebrr_alist_requeue_valid_s2),
       .ebrr_alist_requeue_flow_s2          (ebrr_alist_requeue_flow_s2),
       .ebrr_alist_requeue_list_s2          (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_requeue_words_s2         (ebrr_alist_requeue_words_s2),
+      .ebrr_alist_requeue_ahead_s2         (ebrr_alist_requeue_ahead_s2),
       .ebrr_alist_dequeue_valid_s2         (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2          (ebrr_alist_dequeue_list_s2),
       .ebrr_alist_requeue_first_s2         (ebrr_alist_requeue_first_s2),
@@ -172,6 +192,15 @@ module tb_sched;
       .ebrr_flowtab_select_flow_s2         (ebrr_flowtab_select_flow_s2),
       .alist_flowtab_head_flow_s2          (alist_flowtab_head_flow_s2),
       .alist_flowtab_head_selected_s2      (alist_flowtab_head_selected_s2),
+      .alist_flowtab_select_words_s2       (alist_flowtab_select_words_s2),
+      .alist_flowtab_ahead_flow_s2         (alist_flowtab_ahead_flow_s2),
+      .flowtab_alist_ahead_words_s2        (flowtab_alist_ahead_words_s2),
+      .flowtab_alist_held_credit           (flowtab_alist_held_credit),
+      .flowtab_ebrr_arrival_words_s2       (flowtab_ebrr_arrival_words_s2),
+      .ebrr_flowtab_release_pick_valid     (ebrr_flowtab_release_pick_valid),
+      .ebrr_flowtab_release_pick_flow      (ebrr_flowtab_release_pick_flow),
+      .flowtab_ebrr_release_words_s2       (flowtab_ebrr_release_words_s2),
+      .flowtab_ebrr_repair_busy            (flowtab_ebrr_repair_busy),
       .flowtab_ebrr_select_credit_s3       (flowtab_ebrr_select_credit_s3),
       .flowtab_ebrr_select_phi_s3          (flowtab_ebrr_select_phi_s3),
       .flowtab_ebrr_select_fresh_s3        (flowtab_ebrr_select_fresh_s3),
@@ -198,6 +227,7 @@ module tb_sched;
       .ebrr_alist_requeue_valid_s2   (ebrr_alist_requeue_valid_s2),
       .ebrr_alist_requeue_flow_s2    (ebrr_alist_requeue_flow_s2),
       .ebrr_alist_requeue_list_s2    (ebrr_alist_requeue_list_s2),
+      .ebrr_alist_requeue_ahead_s2   (ebrr_alist_requeue_ahead_s2),
       .ebrr_alist_dequeue_valid_s2   (ebrr_alist_dequeue_valid_s2),
       .ebrr_alist_dequeue_list_s2    (ebrr_alist_dequeue_list_s2),
       .ebrr_alist_round_list         (ebrr_flowtab_round[LIST_W-1:0]),
@@ -213,7 +243,13 @@ module tb_sched;
       .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
       .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
       .alist_fbuf_dequeue_head_s2    (alist_fbuf_dequeue_head_s2),
-      .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2)
+      .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2),
+      .ebrr_alist_activate_words_s2  (ebrr_alist_activate_words_s2),
+      .ebrr_alist_requeue_words_s2   (ebrr_alist_requeue_words_s2),
+      .alist_flowtab_ahead_flow_s2   (alist_flowtab_ahead_flow_s2),
+      .flowtab_alist_ahead_words_s2  (flowtab_alist_ahead_words_s2),
+      .flowtab_alist_held_credit     (flowtab_alist_held_credit),
+      .alist_flowtab_select_words_s2 (alist_flowtab_select_words_s2)
   );
 
   // stimulus and buffer model state
@@ -1172,6 +1208,8 @@ module tb_sched;
     drain(200);
 
     u_flowtab.u_credit_ram.flip_bit(credit_flow, 0);
+    u_flowtab.u_ec_ram.flip_bit(credit_flow, RC_W + 1);
+    u_alist.damage_words(credit_flow, 1'b1, 1'b0);
     model_credit[credit_flow] = model_phi[credit_flow];
     reports = 0;
     add_heads(credit_flow, 1, 3, 0);
@@ -1201,6 +1239,9 @@ module tb_sched;
       fail("flow with the damaged phi must still be queued");
     end
     u_flowtab.u_phi_ram.flip_bit(phi_flow, 1);
+    u_flowtab.u_phi_release_ram.flip_bit(phi_flow, 1);
+    u_alist.damage_words(phi_flow, 1'b0, 1'b1);
+    u_ebrr.damage_service(phi_flow);
     model_phi_bad[phi_flow] = 1'b1;
     read_ok_percent = 100;
     charges = charge_log.size();
