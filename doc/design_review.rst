@@ -299,6 +299,87 @@ in the list pick at the credit edges it tried.
      - The lookup is made in the cycle in which the head's write goes ahead, and the plan says so.
      - ``a_arrival_idle`` in the scheduler checker; ``make formal`` (``lists``)
 
+Review of the list lookahead and the table words
+------------------------------------------------
+
+Two timing changes were planned together and reviewed before their RTL: the active lists keep
+their first three flows in registers and look up the successor and the packet-queue state of the
+third a cycle ahead (the dequeue loop), and the selected flow's C and phi reach the charge from
+registers loaded ahead of it (the charge loop). The review worked cases through the
+specification, the microarchitecture and the plan only. It found no fault for a lone flow's 1-flit
+packets, one to four flows of 1-flit packets in one list, an arrival in the cycle a list empties,
+a charge into the current list, the activation and the re-enqueue meeting in a dequeued list, a
+quantum rewritten while the flow is backlogged, a double-bit end, a release in the cycle of a
+re-enqueue, the idle-port latency and the owner of the lookahead. Each row below was fixed in the
+plan before the RTL was written. Four timing changes were made during the implementation and were
+not reviewed: the lists' next state prepared for both outcomes of the dequeue and the re-enqueue,
+the re-enqueue's list passed one-hot, own copies of the held credit for the selection and the
+lists, and phi written a cycle late with forwarding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - A flow moves from the third place to the second in a cycle in which a packet of its flow is
+       appended. The buffer's lookup shows a same-cycle append only for an empty queue, so the
+       second would keep "one packet" while two are queued, and the second packet would be lost
+       when the flow is served.
+     - high
+     - Every flow that enters the head or the second place takes the append of its own cycle,
+       whichever place or port it comes from.
+     - ``a_acct_list_head`` in every simulation (the head's state, for every occupied list, so a
+       wrong second is seen when it becomes the head); ``random``, ``random_errors``; scheduler
+       unit test. No directed test was added.
+   * - The worst path of the build that met the clock started at the drain engine's pending flag
+       and ran through the read engine's hold and the packet length into the charge sums, which
+       the plan did not shorten. Carrying the charge's new credit into the list places and the
+       service registers would have lengthened the loop.
+     - medium
+     - The packet length is taken as the count plus one for an end with a read or an added flit
+       and the count for a double-bit end, which equals the old value in every cycle with a
+       packet end, so the hold and the egress permission reach the charge only through its valid
+       bit. The new credit goes through the held write register with a registered select. The
+       static report still misses at two of three seeds, on the fan-out of the late list
+       decisions (synthesis notes).
+     - ``make synth`` at seeds 0, 1 and 2 (synthesis notes); packet-length checks of the buffer
+       and scheduler checkers in every simulation; ``a_select_credit`` of the flow-table checker
+       for the held write
+   * - A phi rewrite still pending when the flow goes idle and is activated again with a new
+       quantum would overwrite the new phi.
+     - high, if an activation did not cancel the rewrite
+     - The flow table already drops a pending rewrite at an activation of its flow, and a read
+       that meets both takes the activation's value. The plan says so.
+     - ``a_select_phi`` of the flow-table checker (every selection against the last write). No
+       directed test was added.
+   * - A second damaged phi found while a rewrite is pending would be repeated or not at the next
+       selection depending on where the flow lands in its list.
+     - low
+     - The re-enqueue words keep the damage flag when the rewrite could not be queued, so the
+       next selection repeats FlowInit wherever the flow lands.
+     - ``make formal-credit`` (a damaged phi at any selection). No directed test was added.
+   * - The testbench's damage of a stored C or phi would miss copies held in the list places, in
+       flight or in the service registers.
+     - low
+     - The testbench damages both stored copies, the words held in the list places (read data in
+       flight included, at the next edge) and, for a flow in service, its re-enqueue words,
+       through hooks that synthesis does not see. The interface text is unchanged. A word damaged
+       after it was copied into a place is found in hardware only at the next read of the stored
+       word, which the microarchitecture states.
+     - ``flowtab_parity``, ``flowtab_parity_ahead``, ``phi_far_list``; scheduler unit test
+   * - A never-written C read into a list after reset has random parity.
+     - low
+     - The C flag is used only for a selection that is not fresh, as before.
+     - the tests that end with the counter check, ``random`` among them (a spurious
+       ``flowtab_parity`` count fails it)
+   * - The place rules for a dequeue with one or two enqueues were left implicit.
+     - low
+     - The rule and a table of cases are in the plan, and the microarchitecture gives the rule.
+     - ``a_places`` of the list checker in every simulation; ``make formal-lists``
+
 Open points before release
 --------------------------
 

@@ -134,19 +134,20 @@ The packet queues change only on the scheduler's commands. An append and a pop o
 cycle apply the append first, so a pop of an empty queue returns the appended packet.
 
 A pop is not looked up by its flow. The active lists keep the queue state (head packet, single,
-empty, one packet) of every list head and hand it over with the dequeue, and the buffer answers
-three lookups for them in each cycle, keyed by registered flows: the list head that follows a
-dequeue, the flow picked for release and the flow in service. An activated flow other than the
-released one is an idle flow activated by its arrival, so its queue holds only the appended packet.
-A lookup sees the held clear and the pending head update of the last pop and, for an empty queue,
-the packet appended in the same cycle. No per-flow array or vector takes the pop in its cycle. The head update of a pop is
-written one cycle later from the packet link of the popped head, and this also covers a pop of a
-one-packet queue that meets an append of its flow, because the append writes that link in the
-same cycle. A pop that empties the queue, a packet passed straight through included, is written
-one cycle later as a held clear. The read
-engine follows the flit links and knows that a flit is the last one read ahead, because the mark
-is stored with the link that points to it. It waits when the next flit has not been written yet,
-which gives cut-through. A flit's entry is freed in the cycle of its read.
+empty, one packet) of the first two flows of every list and hand the head's state over with the
+dequeue. The buffer answers three lookups in each cycle, keyed by registered flows: the third flow
+of the first occupied list, the flow picked for release and the flow in service. The first gives the
+state that the third flow takes into the second place when its list is dequeued, so a dequeue never
+waits for a lookup. An activated flow other than the released one is an idle flow activated by its
+arrival, so its queue holds only the appended packet. A lookup sees the held clear and the pending
+head update of the last pop and, for an empty queue, the packet appended in the same cycle. No per-
+flow array or vector takes the pop in its cycle. The head update of a pop is written one cycle later
+from the packet link of the popped head, and this also covers a pop of a one-packet queue that meets
+an append of its flow, because the append writes that link in the same cycle. A pop that empties the
+queue, a packet passed straight through included, is written one cycle later as a held clear. The
+read engine follows the flit links and knows that a flit is the last one read ahead, because the
+mark is stored with the link that points to it. It waits when the next flit has not been written
+yet, which gives cut-through. A flit's entry is freed in the cycle of its read.
 
 A packet can end before its written tail. The link mark "next is last" is set for a tail and for a
 poisoned flit, and the ingress gives a packet with a poisoned head to the scheduler as a
@@ -213,8 +214,12 @@ selection in the same cycle pass the flow straight through, which gives the idle
 
 The read engine asks for a new packet when it has none or reads its tail in the cycle. The charge
 k = 1 + floor(-C/phi) is found by comparing m phi with n - C for every m below q. The multiples of
-phi are formed in the charge cycle from the table read, because a 1-flit packet of a newly
-selected flow is charged in the cycle right after its selection. The raw and the capped credit are
+phi are formed in the charge cycle from the service registers, which take the selected flow's C
+and phi at the end of its selection cycle, because a 1-flit packet of a newly selected flow is
+charged in the cycle right after its selection. The packet length n is the read count plus one
+for an end with a read or an added flit and the count alone for a double-bit end, so the read
+engine's hold and the egress permission reach the charge only through its valid bit. The raw and
+the capped credit are
 both compared, and the cap picks one late. Because phi is not negative the compares only turn on
 as m grows, so k is the lowest m whose compare holds, and whether the re-enqueue comes before the
 first list of the other candidates is the compare just before that list. The new round is a
@@ -225,12 +230,87 @@ from registers, the activated flow, and the re-enqueued flow. The activation win
 occupied list when its list comes first, and the re-enqueue wins over both only on a list before
 theirs, where it passes through an empty list. Only that last choice waits for the charge, so the
 charge adds a 2:1 multiplexer to the selected flow. The list head's packet-queue state is kept
-beside the head flow in the active list (``head_queue_q``, updated with the head and when an
-append reaches the head flow) and is chosen in the same way. The fresh flag of the selection is
+beside the head flow in the active list (``head_queue_q``) and is chosen in the same way, and so
+are the selected flow's table words, described below. The fresh flag of the selection is
 read by the head of the first occupied list, because an activated, released or re-enqueued flow
 that wins gets its flag from the arrival, the release or the charge. A lone flow sending 1-flit
-packets is charged and selected again in every cycle, with its credit and EC forwarded from the
-charge rather than read back.
+packets is charged and selected again in every cycle, with its credit taken from the held charge
+write and its EC forwarded from the charge rather than read back.
+
+Each active list holds its flows in order. The first three are registers of the list, and the rest
+are linked from the third through the next-pointer array up to the tail register. The head and the
+second also keep their flow's packet-queue state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register (per list)
+     - Contents
+   * - ``occupied_q``, ``second_valid_q``, ``third_valid_q``
+     - which of the first three places hold a flow
+   * - ``head_q``, ``second_q``, ``third_q``, ``tail_q``
+     - flows in the first three places and the last flow
+   * - ``head_queue_q``, ``second_queue_q``
+     - packet-queue state of the head and the second (``queue_head_t``)
+   * - ``head_words_q``, ``second_words_q``
+     - table words of the head and the second (``flow_words_t``): C, phi, whether the stored C or
+       phi failed its parity, and whether C is still the held charge write
+
+In a cycle a list takes the activation and then the re-enqueue and can lose its head to the
+selection. A list that held flows and is dequeued is always the first occupied list from RC, because
+the activation and the re-enqueue win the selection only on an empty list ahead of it. The third
+flow of that list is therefore looked up in every cycle, from registers: its successor in the next-
+pointer array and its packet-queue state in the buffer. On a dequeue each place takes the entry one
+further on. The second becomes the head with its registered state, the third becomes the second with
+the looked-up state, and the third place takes the successor, or the first flow enqueued in the
+cycle when the third was the tail. In general place j takes entry j, or entry j + 1 when the list is
+dequeued, counting the registered flows first, then the successor of the third when more flows
+follow it, then the flows enqueued in the cycle (activation first). Every flow that enters the head
+or the second place takes the append of its own cycle, because the buffer's lookups show a same-
+cycle append only for an empty queue. The next state of every list is prepared for both outcomes of
+its dequeue and of the re-enqueue, and the charge only picks one. The re-enqueue's list reaches the
+lists one-hot, counted from RC, so that no decode follows k. The next pointers are written one cycle
+after their enqueue, for every flow enqueued behind another, and the lookahead forwards the held
+writes.
+
+The table words of a flow come with it into the head and second places and from there into the
+service registers, so the charge never waits for a table read. Each source of a place gives them
+in its own way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - C
+     - phi
+   * - third moving up (lookahead)
+     - C copy read by the third flow, data in the next cycle
+     - phi copy read by the third flow, data in the next cycle
+   * - activation
+     - arrival copy, read with EC in s1
+     - configured quantum read in s1, the value that the activation writes
+   * - re-enqueue
+     - held charge write, taken in the next cycle
+     - phi of the flow in service (the quantum after a damaged phi)
+   * - release
+     - not used, the flow is fresh
+     - release copy of phi, read in the cycle before the release by the pick being registered
+
+The second's words arrive in the cycle after it moved up from the third, and a dequeue in that
+cycle moves them straight into the head. A place whose C is the held charge write takes it in the
+next cycle, before the register can change, because only a charge writes it and the next charge
+after a re-enqueue is at least one cycle later. Every read forwards the writes that it misses:
+the held charge write of its cycle for C, and the phi write of its cycle and a pending phi rewrite
+for phi. A flow in a list is neither in service nor idle, so no charge or activation writes its
+words while they are held. A rewrite that lands meanwhile carries the quantum that the flow's own
+service registers took at the selection that found the damage. A damaged phi whose rewrite could
+not be queued leaves its flag set in the re-enqueue words, so the next selection repeats FlowInit.
+
+A damaged C or phi is reported and replaced at the selection of its flow, in the charge cycle
+after it, as before. The stored word is read when the flow moves up to the second place, at its
+activation (C) and at its release (phi), so a flow whose words stay in the places or the service
+registers does not read the stored word again until then. The testbench damages the held copies
+together with the stored word through a simulation-only hook.
 
 The selection writes its flow's state (IN_SERVICE) one cycle late, below every other writer of that
 cycle, because the selected flow is known too late for a 512-way decode. Until then the stored state
@@ -252,13 +332,16 @@ bank conflict.
      - Reads
      - Writes
    * - credit C
-     - selection
+     - lookahead of the first occupied list
      - charge
-   * - phi
-     - selection
+   * - phi (two copies)
+     - lookahead, release
      - activation (copy of the configured quantum), rewrite of a damaged word
-   * - EC
+   * - EC and C (arrival copy, one word)
      - activation (address from the ingress in s1)
+     - charge
+   * - EC (sweep copy)
+     - aging sweep
      - charge
    * - configured quanta (flops)
      - activation, selection, APB read
@@ -270,16 +353,17 @@ bank conflict.
      - release
      - arrival, charge, APB release, release
    * - active-list next pointers (flops)
-     - dequeue
+     - lookahead of the first occupied list
      - two enqueues
-   * - packet-queue state of the list heads (flops, one per list)
-     - selection
-     - enqueue into an empty list, dequeue, append to a head flow
+   * - first three flows of each list, queue state of the first two (flops)
+     - selection, lookahead
+     - enqueue, dequeue, append to the head's or the second's flow
 
 Every table read returns the value as written up to and including the cycle of the read, through
-forwarding. The charge writes C and EC one cycle late from a register, and the active-list next
-pointers are also written one cycle after their enqueue, because both values arrive too late for
-the write pins. Readers forward the held write. Each stored word has a parity bit, checked only on
+forwarding. The charge writes C and EC one cycle late from a register, the activation and the
+rewrite write phi one cycle late in the same way, and the active-list next pointers are also
+written one cycle after their enqueue, because these values arrive too late for the write pins.
+Readers forward the held write. Each stored word has a parity bit, checked only on
 values that are used. After reset
 every flow is stale, so its first activation takes a fresh quantum and no table needs an
 initialization pass. The phi of a flow is copied from the configured quantum at activation, so a
@@ -312,11 +396,12 @@ not only the one at k = 0, so the re-enqueued flow comes first whenever no other
 the current list.
 
 Parity errors never hold a flow. A damaged EC at activation starts the flow fresh, a damaged EC
-found by the sweep marks the flow stale, and a damaged C at selection is replaced by phi. A damaged
+found by the sweep marks the flow stale, and a damaged C at selection is replaced by phi (the C
+flag counts only for a selection that is not fresh). A damaged
 phi at selection is replaced by the flow's configured quantum, read from the quantum flops by the
 selected flow number, and its packet ends in FlowInit with that quantum instead of the charge. The
-phi word is rewritten from the same quantum in the first cycle without an activation, and
-selections of that flow forward the pending rewrite. A second damaged phi found while a rewrite is
+phi word is rewritten from the same quantum in the first cycle without an activation, reads of
+that flow forward the pending rewrite, and an activation of the flow drops it. A second damaged phi found while a rewrite is
 pending is rewritten after that flow's next selection, so it gets one more FlowInit.
 
 Egress
@@ -406,17 +491,23 @@ data in the cycle of the address.
      - 1 read, 1 write
      - one ``fakeregfile_128x64``
      -
-   * - phi
+   * - phi (two copies)
      - ``ro_flowtab``
-     - 512 x 13
-     - 1 read, 1 write
-     - one ``fakeregfile_128x64``
-     -
-   * - EC (two copies)
-     - ``ro_flowtab``
-     - 512 x 17 each
+     - 512 x 13 each
      - 1 read, 1 write each
-     - two ``fakeregfile_128x64`` per copy
+     - one ``fakeregfile_128x64`` per copy
+     -
+   * - EC and C (arrival copy)
+     - ``ro_flowtab``
+     - 512 x 31
+     - 1 read, 1 write
+     - two ``fakeregfile_128x64``
+     -
+   * - EC (sweep copy)
+     - ``ro_flowtab``
+     - 512 x 17
+     - 1 read, 1 write
+     - two ``fakeregfile_128x64``
      -
    * - replay data
      - ``ro_egress``
