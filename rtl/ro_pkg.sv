@@ -145,9 +145,10 @@ package ro_pkg;
     logic single;
   } grant_t;
 
-  // packet-queue lookups for the list heads: deferred head, released flow and flow in service
+  // packet-queue lookups for the lists: third flow of the first occupied list, released flow and
+  // flow in service
   localparam int PQ_LOOKUPS = 3;
-  localparam int LOOKUP_DEFERRED = 0;
+  localparam int LOOKUP_AHEAD = 0;
   localparam int LOOKUP_RELEASE = 1;
   localparam int LOOKUP_SERVICE = 2;
 
@@ -159,6 +160,16 @@ package ro_pkg;
     logic empty;
     logic one;
   } queue_head_t;
+
+  // C and phi of a flow, carried beside it in the lists and into the charge. A set held flag
+  // means that C is the flow table's held charge write, taken in the next cycle.
+  typedef struct packed {
+    credit_t  credit;
+    logic     credit_held;
+    logic     credit_bad;
+    quantum_t phi;
+    logic     phi_bad;
+  } flow_words_t;
 
   // buffer to scheduler, ingress and guard, issued in the cycle the packet's end is decided
   typedef struct packed {
