@@ -37,6 +37,7 @@ module ro_ingress_checker
     input logic body_in_skid,
     input logic count_in_valid,
     input flow_t count_in_flow,
+    input len_t count_in_len,
     input logic [NUM_FLOWS-1:0] count_in_select,
     input logic [NUM_FLOWS-1:0] count_end_select,
     input logic [NUM_FLOWS-1:0] count_drain_select,
@@ -78,6 +79,10 @@ module ro_ingress_checker
   int    tails_written;
   int    tails_dropped;
   flow_t open_flow_q;
+  count_t end_own;
+  logic [2:0] sum_valid_q;
+  flow_t sum_flow_q[3];
+  count_t sum_value_q[3];
 
   // largest length limit seen while the packet was open, because the limit may be rewritten
   assign packet_limit = (cfg.max_pkt_len > packet_limit_q) ? cfg.max_pkt_len : packet_limit_q;
@@ -121,6 +126,36 @@ module ro_ingress_checker
   assign in_result = result(count_in_flow, count_in_total);
   assign end_result = result(count_end_flow, count_end_total);
   assign drain_result = int'(flow_hold[count_drain.flow].count) - int'(count_drain.len);
+
+  // Each write must equal the old count plus every change to that flow in the cycle, however the
+  // ports merge. The end's own change is found by taking a merged drain out of its total.
+  assign end_own = count_end_total + (drain_same_end ? count_t'(count_drain.len) : '0);
+
+  function automatic count_t all_changes(input flow_t flow);
+    count_t value;
+    value = flow_hold[flow].count;
+    if (count_in_valid && count_in_flow == flow) value = value + count_t'(count_in_len);
+    if (count_end_valid && count_end_flow == flow) value = value + end_own;
+    if (count_drain_valid && count_drain.flow == flow) value = value - count_t'(count_drain.len);
+    return value;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_q <= '0;
+    end else begin
+      sum_valid_q <= {count_drain_valid, count_end_valid, count_in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_flow_q[0]  <= count_in_flow;
+    sum_flow_q[1]  <= count_end_flow;
+    sum_flow_q[2]  <= count_drain.flow;
+    sum_value_q[0] <= all_changes(count_in_flow);
+    sum_value_q[1] <= all_changes(count_end_flow);
+    sum_value_q[2] <= all_changes(count_drain.flow);
+  end
 
   // tails and stomp flits in stage 1, written and dropped by an abort
   assign tails_in_stage = int'(slot_valid && slot_tail) + int'(slot_stomp) +
@@ -269,6 +304,12 @@ module ro_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     tails_counted_q + int'(count_in_valid) + int'(count_wait_valid) == tails_in_stage);
 
+  a_count_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!sum_valid_q[0] || flow_hold[sum_flow_q[0]].count == sum_value_q[0]) &&
+      (!sum_valid_q[1] || flow_hold[sum_flow_q[1]].count == sum_value_q[1]) &&
+      (!sum_valid_q[2] || flow_hold[sum_flow_q[2]].count == sum_value_q[2]));
+
   a_waiting_count_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     count_wait_valid |-> !tail_accept && !stomp_store);
@@ -320,6 +361,7 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .body_in_skid              (skid_valid_s1 && !skid_flit_s1.head),
     .count_in_valid            (count_in_valid_q),
     .count_in_flow             (count_in_flow_q),
+    .count_in_len              (count_in_len_q),
     .count_in_select           (count_in_select_q),
     .count_end_select          (count_end_select_q),
     .count_drain_select        (count_drain_select_q),

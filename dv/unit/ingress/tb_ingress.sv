@@ -1161,7 +1161,7 @@ module tb_ingress;
     release_aborted(1, 1'b0, 0);
     release_all();
 
-    // one flow ending, draining and storing a tail in one cycle
+    // a tail, then an end and a drain end of one flow in the next cycle
     send_packet(flow, 2);
     send_open(flow, 1);
     drain();
@@ -1182,11 +1182,258 @@ module tb_ingress;
     fbuf_drain_end_valid = 1'b0;
     free_release = '0;
     drain();
-    check_count("count after three updates in one cycle", int'(u_dut.flow_hold[flow].count), 1);
+    check_count("count after a tail, an end and a drain end", int'(u_dut.flow_hold[flow].count), 1);
     void'(stored_packets.pop_front());
     void'(stored_packets.pop_front());
     release_all();
     check_flow_count_within("count at the end of the abort test", flow, 0);
+  endtask
+
+  // an abort that meets a transfer: the abort closes the packet at intake before the transfer is
+  // classified, so a head in that cycle is a missing tail without a stomp flit and the packet's
+  // own tail is discarded
+  task automatic test_abort_transfer();
+    flow_t flow;
+    flow_t other;
+    flow_t third;
+    xbar_flit_t head;
+    xbar_flit_t second;
+    int base[3];
+    int missing;
+    int writes;
+    flow  = flow_of(21);
+    other = flow_of(22);
+    third = flow_of(23);
+    base[0] = int'(u_dut.flow_hold[flow].count);
+    base[1] = int'(u_dut.flow_hold[other].count);
+    base[2] = int'(u_dut.flow_hold[third].count);
+    write_cap(flow, base[0] + 4);
+    write_cap(other, base[1] + 1);
+    write_cap(third, base[2] + 1);
+
+    // stall stomp end of an open packet with every stored flit read, a 1-flit head in the abort
+    // cycle and another in the next
+    reports.delete();
+    missing = count_missing_tail;
+    send_open(flow, 3);
+    drain();
+    head = make_flit(other, 1'b1, 1'b1);
+    second = make_flit(third, 1'b1, 1'b1);
+    expected_writes.push_back(stored(head, other));
+    expected_writes.push_back(stored(second, third));
+    @(negedge clk);
+    check_count("ready in the abort cycle", int'(xbar_ready), 1);
+    xbar_valid = 1'b1;
+    xbar_flit = head;
+    fbuf_ing_abort_valid = 1'b1;
+    fbuf_ing_abort_flow = flow;
+    fbuf_pkt_end_valid_s3 = 1'b1;
+    fbuf_pkt_end_s3 = '{flow : flow, len: len_t'(4), stomp: 1'b1, added: 1'b1, default: 1'b0};
+    free_release = count_t'(3);
+    @(negedge clk);
+    fbuf_ing_abort_valid = 1'b0;
+    fbuf_pkt_end_valid_s3 = 1'b0;
+    free_release = '0;
+    check_count("ready in the cycle after the abort", int'(xbar_ready), 1);
+    xbar_flit = second;
+    while (!xbar_ready) @(negedge clk);
+    for (int cycle = 2; cycle <= 8; cycle++) begin
+      @(negedge clk);
+      xbar_valid = 1'b0;
+      xbar_flit  = '0;
+      check_count($sformatf("xoff of the aborted packet in c+%0d", cycle), int'(xbar_xoff[flow]),
+                  0);
+      if (cycle >= 3) begin
+        check_count($sformatf("xoff of the head of the abort cycle in c+%0d", cycle),
+                    int'(xbar_xoff[other]), 1);
+      end
+      if (cycle >= 4) begin
+        check_count($sformatf("xoff of the head of c+1 in c+%0d", cycle), int'(xbar_xoff[third]),
+                    1);
+      end
+    end
+    drain();
+    check_count("missing tails in the abort cycle", count_missing_tail - missing, 1);
+    check_reports(ERR_MISSING_TAIL, flow);
+    check_count("count of the aborted packet", int'(u_dut.flow_hold[flow].count), base[0]);
+    check_count("count of the head of the abort cycle", int'(u_dut.flow_hold[other].count),
+                base[1] + 1);
+    check_count("count of the head of c+1", int'(u_dut.flow_hold[third].count), base[2] + 1);
+    void'(stored_packets.pop_front());
+    release_all();
+    check_flow_count_within("count of the first head after its release", other, base[1]);
+    check_flow_count_within("count of the second head after its release", third, base[2]);
+    check_xoff_within("xoff of the first head after its release", other, 0);
+    check_xoff_within("xoff of the second head after its release", third, 0);
+
+    // the packet's own tail in the abort cycle, with a double-bit end (added 0) and with a stall
+    // stomp end (added 1), two flits read and one drained
+    for (int added = 0; added < 2; added++) begin
+      missing = count_missing_tail;
+      send_open(flow, 3);
+      drain();
+      writes = write_total;
+      head = make_flit(other, 1'b1, 1'b1);
+      expected_writes.push_back(stored(head, other));
+      @(negedge clk);
+      check_count("ready for the tail in the abort cycle", int'(xbar_ready), 1);
+      xbar_valid = 1'b1;
+      xbar_flit = make_flit(flow, 1'b0, 1'b1);
+      fbuf_ing_abort_valid = 1'b1;
+      fbuf_ing_abort_flow = flow;
+      fbuf_pkt_end_valid_s3 = 1'b1;
+      fbuf_pkt_end_s3 = '{
+          flow : flow,
+          len: len_t'(2 + added),
+          stomp: 1'b1,
+          added: added[0],
+          default: 1'b0
+      };
+      free_release = count_t'(2);
+      @(negedge clk);
+      fbuf_ing_abort_valid = 1'b0;
+      fbuf_pkt_end_valid_s3 = 1'b0;
+      free_release = '0;
+      xbar_flit = head;
+      while (!xbar_ready) @(negedge clk);
+      for (int cycle = 2; cycle <= 8; cycle++) begin
+        @(negedge clk);
+        xbar_valid = 1'b0;
+        xbar_flit  = '0;
+        check_count($sformatf("xoff of the packet whose tail met the abort, c+%0d", cycle),
+                    int'(xbar_xoff[flow]), 0);
+        if (cycle >= 4) begin
+          check_count($sformatf("xoff of the head after the tail, c+%0d", cycle),
+                      int'(xbar_xoff[other]), 1);
+        end
+      end
+      drain();
+      check_count("writes after the abort", write_total - writes, 1);
+      check_count("missing tails with the tail in the abort cycle", count_missing_tail - missing,
+                  0);
+      check_no_reports();
+      check_count("count before the drain end", int'(u_dut.flow_hold[flow].count), base[0] + 1);
+      fbuf_drain_end_valid = 1'b1;
+      fbuf_drain_end = '{flow : flow, len: len_t'(1)};
+      free_release = count_t'(1);
+      @(negedge clk);
+      fbuf_drain_end_valid = 1'b0;
+      free_release = '0;
+      void'(stored_packets.pop_front());
+      release_all();
+      check_flow_count_within("count of the packet whose tail met the abort", flow, base[0]);
+      check_flow_count_within("count of the head after the tail", other, base[1]);
+      check_xoff_within("xoff of the head after its release", other, 0);
+    end
+
+    write_cap(flow, BUF_FLITS);
+    write_cap(other, BUF_FLITS);
+    write_cap(third, BUF_FLITS);
+  endtask
+
+  // a stored 2-flit packet and an aborted 1-flit rest of one flow, for the end and drain ports
+  task automatic store_for_end(input flow_t flow);
+    send_packet(flow, 2);
+    send_open(flow, 1);
+    drain();
+    abort(flow);
+    send_rest(flow, 1, 1'b1);
+    drain();
+  endtask
+
+  function automatic void forget_packet(input flow_t flow, input int len);
+    foreach (stored_packets[i]) begin
+      if (stored_packets[i].flow == flow && int'(stored_packets[i].len) == len) begin
+        stored_packets.delete(i);
+        return;
+      end
+    end
+    $error("no stored packet of flow %0d with %0d flits", flow, len);
+    errors++;
+  endfunction
+
+  // the in, end and drain ports updating one flow in one cycle: the tail is transferred in the
+  // cycle of the end and the drain end, so all three are applied in the next one
+  task automatic test_count_ports();
+    flow_t flow;
+    flow_t other;
+    flow_t in_flow;
+    flow_t end_flow;
+    flow_t drain_flow;
+    xbar_flit_t flit;
+    int base[2];
+    int expected[2];
+    string name;
+    flow  = flow_of(25);
+    other = flow_of(26);
+    base[0] = int'(u_dut.flow_hold[flow].count);
+    base[1] = int'(u_dut.flow_hold[other].count);
+    write_cap(flow, base[0] + 4);
+    write_cap(other, base[1] + 4);
+
+    for (int variant = 0; variant < 4; variant++) begin
+      in_flow = variant == 3 ? other : flow;
+      end_flow = variant == 2 ? other : flow;
+      drain_flow = variant == 1 ? other : flow;
+      name = $sformatf("in %0d, end %0d, drain %0d", in_flow, end_flow, drain_flow);
+      store_for_end(flow);
+      store_for_end(other);
+      reports.delete();
+      check_count({"count of the first flow before ", name}, int'(u_dut.flow_hold[flow].count),
+                  base[0] + 3);
+      check_count({"count of the second flow before ", name},
+                  int'(u_dut.flow_hold[other].count), base[1] + 3);
+
+      flit = make_flit(in_flow, 1'b1, 1'b1);
+      expected_writes.push_back(stored(flit, in_flow));
+      @(negedge clk);
+      check_count({"ready for the tail of ", name}, int'(xbar_ready), 1);
+      xbar_valid = 1'b1;
+      xbar_flit = flit;
+      fbuf_pkt_end_valid_s3 = 1'b1;
+      fbuf_pkt_end_s3 = '{flow : end_flow, len: len_t'(2), default: 1'b0};
+      fbuf_drain_end_valid = 1'b1;
+      fbuf_drain_end = '{flow : drain_flow, len: len_t'(1)};
+      free_release = count_t'(3);
+      @(negedge clk);
+      xbar_valid = 1'b0;
+      xbar_flit = '0;
+      fbuf_pkt_end_valid_s3 = 1'b0;
+      fbuf_drain_end_valid = 1'b0;
+      free_release = '0;
+      forget_packet(end_flow, 2);
+      forget_packet(drain_flow, 1);
+
+      expected[0] = base[0] + 3 + int'(in_flow == flow) - 2 * int'(end_flow == flow) -
+          int'(drain_flow == flow);
+      expected[1] = base[1] + 3 + int'(in_flow == other) - 2 * int'(end_flow == other) -
+          int'(drain_flow == other);
+      check_flow_count_within({"count of the first flow after ", name}, flow, expected[0]);
+      check_flow_count_within({"count of the second flow after ", name}, other, expected[1]);
+      check_xoff_within({"xoff of the first flow after ", name}, flow,
+                        int'(expected[0] >= base[0] + 4));
+      check_xoff_within({"xoff of the second flow after ", name}, other,
+                        int'(expected[1] >= base[1] + 4));
+      drain();
+
+      // the other flow's rest and end
+      @(negedge clk);
+      fbuf_drain_end_valid = 1'b1;
+      fbuf_drain_end = '{flow : drain_flow == flow ? other : flow, len: len_t'(1)};
+      free_release = count_t'(1);
+      @(negedge clk);
+      fbuf_drain_end_valid = 1'b0;
+      free_release = '0;
+      forget_packet(fbuf_drain_end.flow, 1);
+      release_all();
+      check_flow_count_within({"count of the first flow at the end of ", name}, flow, base[0]);
+      check_flow_count_within({"count of the second flow at the end of ", name}, other, base[1]);
+      check_xoff_within({"xoff of the first flow at the end of ", name}, flow, 0);
+      check_xoff_within({"xoff of the second flow at the end of ", name}, other, 0);
+    end
+    check_no_reports();
+    write_cap(flow, BUF_FLITS);
+    write_cap(other, BUF_FLITS);
   endtask
 
   initial begin
@@ -1254,6 +1501,10 @@ module tb_ingress;
     test_cap_exact();
     $display("%0t: abort", $time);
     test_abort();
+    $display("%0t: abort_transfer", $time);
+    test_abort_transfer();
+    $display("%0t: count_ports", $time);
+    test_count_ports();
     $display("%0t: cap_after_reset", $time);
     test_cap_after_reset();
 
