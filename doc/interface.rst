@@ -171,11 +171,14 @@ entries read up to cycle t-1.
 
 ``xbar_xoff[f]`` is high while flow ``f`` holds at least CAP[f] flits in the buffer. A flow's
 count grows by the packet's stored length once its tail is transferred, or the head that ends it
-with a missing tail. It shrinks by the flits of an ended packet that the port frees without
-sending, when they are freed, and by the packet's sent length when its tail is read for the link.
-A tail transferred in cycle t is counted in ``xbar_xoff`` from cycle t+3 at the latest, also when
-its buffer write is held back, and a tail that leaves on the link in cycle u is uncounted from
-cycle u at the latest.
+with a missing tail. It shrinks by the packet's sent length when its tail is read for the link,
+and by the flits of an ended packet that the port frees without sending. A tail transferred in
+cycle t is counted in ``xbar_xoff`` from cycle t+3 at the latest, also when its buffer write is
+held back, and a tail that leaves on the link in cycle u is uncounted from cycle u at the latest.
+Flits freed without sending are uncounted from the third cycle after the last of them is freed at
+the latest. The reference model does not compare ``xbar_xoff`` of such a flow from the read that
+ends the packet until four cycles after the latest free it allows (see "Reference model" in the
+verification document), so it accepts this bound without checking it.
 
 Every flow has its own cap in the CAP window (see "Registers"), ``BUF_FLITS`` after reset, so a
 flow is held back only when it holds the whole buffer. A cap written by an access with ``pready``
@@ -604,7 +607,9 @@ charged for the flits it sent, the ending flit included, except after a double-b
 * When a stomp closes a packet that is still open at intake, the flow's count ends up with the
   flits stored so far less the flits released. If the packet's tail was transferred before the
   stomp, the count held the whole packet until then. The later flits of that packet are discarded
-  at intake and change no count.
+  at intake and change no count. A flit transferred in the cycle in which the packet is ended at
+  intake is one of these later flits, and a head transferred in that cycle is a missing tail
+  without a stomp flit, as after a discarded packet.
 
 The added flit of the stall watchdog is not a stored flit, so it does not count in ``flit_in`` or
 ``pkt_in``. When the packet ends at flit k+1, flit k leaves as it is and only flit k+1 carries
