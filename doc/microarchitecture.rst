@@ -82,13 +82,31 @@ two owed writes. The end port takes off the flits read of an ended packet one cy
 together with the abort of that cycle, and the drain port takes off the flits of a drain end one
 cycle after the report.
 
-Each port's registers hold its flow, a one-hot select of the flow decoded when they are loaded,
-and its change of the count, so the lookup starts without a 512-way decode. The end and the drain
-of one flow in one cycle are merged a cycle ahead, from the inputs of their registers. The in port
-is merged in its own cycle from the registered flows, because its flow and length follow the
-transfer and are known late. The change of each port is found beside the lookup, so the looked-up
-count meets one add for the new count, and the cap compare is a single three-operand sum of
-count, change and cap.
+An abort closes the open packet at intake before the transfer of its cycle is classified. A head
+transferred in the abort cycle is a missing tail without a stomp flit, as after a discarded
+packet, and a 1-flit head goes straight to the in-port register. A tail of the aborted packet
+transferred in that cycle is discarded and not counted. The end register then takes the stored
+flits, so the aborted packet leaves nothing in the count once its drain end is applied. A stomp
+flit, and with it the wait register, is therefore created only in a cycle without an abort, in
+which the argument above holds. A 1-flit head in the cycle after the abort finds the in-port
+register free.
+
+Updates of one flow in one cycle are merged into a single write, so no change is lost. When the
+in port shares its flow with the end or the drain port, the in port writes the old count plus
+every change to that flow and the other ports write nothing. When only the end and the drain
+share a flow, the end port writes both changes. The drain port writes only a flow that no other
+port updates in that cycle. ``xbar_xoff`` of the flow is registered from the same merged count.
+
+Each port's registers hold its flow, a one-hot select of the flow decoded when they are loaded, and
+its change of the count, so the lookup starts without a 512-way decode. The in-port, wait, end and
+drain registers each keep a ``NUM_FLOWS``-bit select (2,048 flops at full size), and the in port
+decodes ``xbar_flit.flow`` into its select in the cycle of the transfer. Only the valid bits of
+these registers are reset. The flows, changes and selects are used only with their valid bit, so
+they need no reset. The end and the drain of one flow in one cycle are merged a cycle ahead, from
+the inputs of their registers. The in port is merged in its own cycle from the registered flows,
+because its flow and length follow the transfer and are known late. The change of each port is found
+beside the lookup, so the looked-up count meets one add for the new count, and the cap compare is a
+single three-operand sum of count, change and cap.
 
 Each port reads the whole entry, so the cap comes out of the same multiplexer as the count, and
 ``xbar_xoff`` of the updated flow is registered from the new count and that cap. A fourth read
@@ -218,12 +236,13 @@ If the ended packet is still open at the buffer, the buffer aborts it at intake 
 end (``fbuf_ing_abort_valid``). The ingress reports the flits stored so far as a stored packet, a
 body flit written in that cycle included, drops what stage 1 still holds of the packet (body flits
 and an owed stomp flit, not a head behind them) and discards the rest of the packet from the
-crossbar up to its tail. The flow count takes the change one cycle after the end. When the packet's
-tail or stomp flit is still in stage 1, the count holds the whole packet from the transfer and loses
-the flits read and the flits dropped in stage 1. Otherwise it takes the stored flits and loses the
-flits read. The drain end takes off the rest later. Nothing of the packet is written after the
-abort, so the drain never waits for a write. The per-flow counts have a third write port for the
-drain end, and updates of one flow in one cycle are merged.
+crossbar up to its tail, a flit transferred in the abort cycle included. The flow count takes the
+change one cycle after the end. When the packet's tail or stomp flit is still in stage 1, the count
+holds the whole packet from the transfer and loses the flits read and the flits dropped in stage 1.
+Otherwise it takes the stored flits and loses the flits read. The drain end takes off the rest
+later. Nothing of the packet is written after the abort, so the drain never waits for a write. The
+per-flow counts have a third write port for the drain end, and updates of one flow in one cycle are
+merged.
 
 Scheduler
 ---------

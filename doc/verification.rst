@@ -202,7 +202,9 @@ before the read of its last flit count as stored, flits transferred after that r
 and the counts of flits in between (``flit_in``, ``pkt_in``, ``parity_error``, ``overlength``) are
 accepted either way, as are flits after a cycle with ``xbar_ready`` low. The rest of an ended
 packet is freed within 2 x ``MAX_PKT_LEN`` + 4 cycles of that read. The free entries are taken
-over that range, and ``xbar_xoff`` of the flow is not compared until it is over.
+over that range, and ``xbar_xoff`` of the flow is not compared until four cycles after it is over.
+This covers the three cycles after the last free in which the interface still allows the drained
+flits to be counted.
 
 With CTRL.QUARANTINE_HOLD set (as it stood before the end), a flow with a fresh quantum becomes
 held instead of returning to the lists. Its arrivals join its queue, and a QUARANTINE_RELEASE
