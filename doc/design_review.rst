@@ -308,9 +308,16 @@ packet end and the abort one cycle late from a register. It was reviewed before 
 cases through the plan, the specification and the microarchitecture. The review found no fault
 for a write stalled by the last bank with free entries, the read permission dropping in that
 cycle, a cap write meeting a count update, the xoff lag, an early end and a reset in mid-traffic.
-Three timing changes were made in the RTL after the review and were not reviewed: the drain end is
-registered like the packet end, each count register keeps a one-hot select of its flow, and an end
-and a drain of one flow are merged a cycle ahead.
+Three timing changes were made in the RTL after the review: the in port has one register and a
+wait register for a 1-flit head behind a stomp flit, each count register keeps a one-hot select
+of its flow, and the drain end is registered like the packet end, with an end and a drain of one
+flow merged a cycle ahead. These were reviewed after their RTL, again by working cases through the
+plan, the specification and the microarchitecture without reading the RTL. That review found no
+fault for a 1-flit head behind a stomp flit with no transfer possible in the wait cycle, an abort
+in the cycle after a missing tail, an end and a drain of one flow, a cap write, reset and
+underflow. The two questions it left to the RTL (the reading of the abort cycle and the write kept
+for one flow) were answered by reading ``ro_ingress``. The rows marked "After the RTL changes"
+are the findings of that review.
 
 .. list-table::
    :header-rows: 1
@@ -360,6 +367,49 @@ and a drain of one flow are merged a cycle ahead.
      - The checks accept the window that the specification gives (an end uncounted within three
        cycles of its read, a new cap from w+2), instead of one cycle.
      - ingress unit test
+   * - After the RTL changes: an abort of the open packet in cycle c meets the transfer of a
+       1-flit head of another flow, which counts as a missing tail, and a further 1-flit head is
+       transferred in c+1. Or the packet's own tail is transferred in c. The documents did not say
+       whether the in port counts a stomp flit or that tail for the aborted packet. Counting it
+       leaves the flow's count too high for good, and keeping the head in the wait register meets
+       the head of c+1.
+     - high
+     - No RTL change. The abort closes the packet at intake before the transfer of its cycle is
+       classified, so the head is a missing tail without a stomp flit and goes straight to the
+       in-port register, and the tail is discarded and not counted. The specification and the
+       microarchitecture now state this. A copy of the RTL whose classification ignores the abort
+       fails the new unit cases.
+     - ingress unit test (a head in c and c+1 after a stall stomp end, the own tail in c with a
+       double-bit end and with a stall stomp end). ``stall_timeout``, ``random_errors`` and the
+       ECC tests pass, but are not shown to reach this cycle.
+   * - After the RTL changes: the registered drain end moves the fall of ``xbar_xoff`` after a
+       drain one cycle later, and the interface gave no bound for drained flits.
+     - low
+     - The interface gives the bound, from the third cycle after the last drained flit is freed.
+       The reference model does not compare the flow's ``xbar_xoff`` until four cycles after the
+       latest free it allows, so it accepts the bound without checking it.
+     - Not checked. ``stall_timeout``, ``ecc_double``, ``ecc_double_arriving`` and
+       ``random_errors`` pass under the model's window.
+   * - After the RTL changes: no rule said which write is kept when the in, end and drain ports
+       update one flow in one cycle. Keeping the end port's write loses the in port's add.
+     - low
+     - No RTL change. Every update of one flow in one cycle is merged into one write (the in
+       port's when it shares the flow, otherwise the end port's), so no change is lost. The
+       microarchitecture states the rule, and the checker asserts that every count write equals
+       the old count plus every change to that flow. The older abort case applies the tail one
+       cycle before the end and the drain end, so it did not meet the three ports in one cycle.
+     - ingress unit test (in, end and drain on two flows in one cycle, four combinations); a copy
+       of the RTL that keeps the end port's write fails it
+   * - After the RTL changes: the reset of the new registers, the cost of the one-hot selects and
+       the timing of the in port's select from ``xbar_flit`` were not given.
+     - low
+     - The microarchitecture gives the valid bits as the only reset state of the count registers,
+       with flows, changes and selects used only under them, and the 2,048 select flops. At the
+       default seed the in-port and wait select flops are not among the 5,000 worst endpoints
+       (all above +572 ps), the worst path from ``xbar_flit`` under the port's input delay ends
+       at the in port's length register with +280 ps, and the worst ``xbar_xoff`` endpoint has
+       +220 ps. Seeds 1 and 2 were not run again for this row.
+     - ``make synth`` (default seed)
 
 Open points before release
 --------------------------
