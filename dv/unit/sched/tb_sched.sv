@@ -279,6 +279,19 @@ module tb_sched;
   logic end_ecc;
   logic engine_phi_bad;
   logic end_phi_bad;
+  // packet-end fields driven while the packet is still being read
+  logic end_len_early;
+
+  // timing marks of the directed cases, counted from the design's internals
+  int flagged_select_hits;
+  int ahead_activate_hits;
+  int rewrite_select_hits;
+  int release_requeue_hits;
+  int release_tail_hits;
+  logic activate_prev_valid;
+  flow_t activate_prev_flow;
+  logic rewrite_prev_valid;
+  flow_t rewrite_prev_flow;
 
   // model of Figure 3 with the per-cycle step order
   int model_state[NUM_FLOWS];
@@ -588,6 +601,9 @@ module tb_sched;
       fbuf_pkt_end_s3.len = len_t'(engine_len);
       fbuf_pkt_end_s3.stomp = end_ecc;
       fbuf_pkt_end_s3.ecc_error = end_ecc;
+    end else if (end_len_early && engine_busy) begin
+      fbuf_pkt_end_s3.flow = flow_t'(engine_flow);
+      fbuf_pkt_end_s3.len = len_t'(engine_len);
     end
 
     csr_sched_release_valid = 1'b0;
@@ -782,6 +798,45 @@ module tb_sched;
     end
   endtask
 
+  // Marks that a directed case reached the cycle it aims at. The release check holds in every
+  // test, because a released flow always joins the list of RC.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ebrr_flowtab_select_valid_s2 && ebrr_flowtab_charge_valid_s2 &&
+          ebrr_flowtab_charge_flow_s2 != ebrr_flowtab_select_flow_s2 &&
+          alist_flowtab_head_selected_s2 &&
+          u_alist.head_words_q[u_alist.occupied_list].credit_held) begin
+        flagged_select_hits++;
+      end
+      if (activate_prev_valid && alist_flowtab_ahead_flow_s2 == activate_prev_flow &&
+          u_alist.ahead_pending_d) begin
+        ahead_activate_hits++;
+      end
+      if (rewrite_prev_valid && ebrr_flowtab_select_valid_s2 &&
+          ebrr_flowtab_select_flow_s2 == rewrite_prev_flow) begin
+        rewrite_select_hits++;
+      end
+      if (ebrr_alist_requeue_valid_s2 && u_ebrr.release_by_requeue_s2) begin
+        if (ebrr_alist_requeue_flow_s2 != ebrr_flowtab_release_flow_s2 ||
+            ebrr_alist_requeue_list_s2 != ebrr_flowtab_round[LIST_W-1:0] ||
+            ebrr_alist_requeue_ahead_s2 != NUM_LISTS'(1)) begin
+          fail($sformatf("flow %0d released into list %0d one-hot %b, RC list %0d",
+                         ebrr_flowtab_release_flow_s2, ebrr_alist_requeue_list_s2,
+                         ebrr_alist_requeue_ahead_s2, ebrr_flowtab_round[LIST_W-1:0]));
+        end
+        if (fbuf_pkt_end_valid_s3) begin
+          release_tail_hits++;
+        end else if (u_ebrr.service_valid_q) begin
+          release_requeue_hits++;
+        end
+      end
+    end
+    activate_prev_valid <= rst_n && ebrr_alist_activate_valid_s2;
+    activate_prev_flow <= ebrr_alist_activate_flow_s2;
+    rewrite_prev_valid <= rst_n && u_flowtab.repair_write;
+    rewrite_prev_flow <= u_flowtab.repair_flow_q;
+  end
+
   task automatic run_cycles(int count);
     repeat (count) begin
       @(negedge clk);
@@ -842,6 +897,12 @@ module tb_sched;
     end_ecc = 1'b0;
     engine_phi_bad = 1'b0;
     end_phi_bad = 1'b0;
+    end_len_early = 1'b0;
+    flagged_select_hits = 0;
+    ahead_activate_hits = 0;
+    rewrite_select_hits = 0;
+    release_requeue_hits = 0;
+    release_tail_hits = 0;
     release_slack = 0;
     releases_applied = 0;
     release_arrival_meets = 0;
@@ -1417,6 +1478,187 @@ module tb_sched;
     end
   endtask
 
+  // arrivals wait behind a stalled packet, so the order in the lists is known
+  task automatic queue_behind(int blocker, int len);
+    read_ok_percent = 0;
+    add_heads(blocker, len, 1, 0);
+    run_cycles(1);
+  endtask
+
+  task automatic wait_arrivals(int limit);
+    int waited;
+    waited = 0;
+    while ((head_queue.size() != 0 || s1_valid || s2_valid) && waited < limit) begin
+      run_cycles(1);
+      waited++;
+    end
+  endtask
+
+  // One flow goes into the head of a later list with the held C and is selected in the next
+  // cycle, while the charge of another flow overwrites the held C
+  task automatic test_held_credit_next();
+    int blocker;
+    int requeued;
+    int charged;
+    int phi;
+    int left;
+    int short_by;
+    int expected;
+    int index;
+    blocker = 0;
+    requeued = 1;
+    charged = 2;
+    phi = QUANTUM_MIN;
+    left = phi > 3 ? 3 : phi - 1;
+    short_by = phi > 2 ? 2 : 1;
+    write_quantum(requeued, phi);
+    write_quantum(charged, phi);
+    run_cycles(4);
+    queue_behind(blocker, MAX_PKT_LEN);
+    add_heads(requeued, phi - left, 1, 0);
+    add_heads(charged, phi - 1, 1, 0);
+    add_heads(requeued, left + short_by, 1, 0);
+    add_heads(charged, 1, 2, 0);
+    add_heads(requeued, 1, 2, 0);
+    wait_arrivals(100);
+    read_ok_percent = 100;
+    drain(2000);
+
+    // C goes left, phi - short_by, then one flit less
+    expected = phi - short_by - 1;
+    if (expected <= 0) begin
+      expected += phi;
+    end
+    index = find_charge(requeued, 2);
+    if (index < 0 || charge_log[index].credit != expected) begin
+      fail($sformatf("third charge of flow %0d must give C = %0d", requeued, expected));
+    end
+    if (flagged_select_hits == 0) begin
+      fail("no flagged head selected while another flow was charged");
+    end
+  endtask
+
+  // A flow is activated with a new quantum into the third place, and the blocker's tail is read
+  // in the next cycle, so the lookahead's read of that flow is used at once
+  task automatic test_phi_ahead();
+    int blocker;
+    int first;
+    int second;
+    int flow;
+    int index;
+    blocker = 0;
+    first = 1;
+    second = 2;
+    flow = 3;
+    add_heads(flow, 1, 1, 0);
+    drain(200);
+    write_quantum(flow, QUANTUM_MIN);
+    run_cycles(4);
+    add_heads(blocker, 4, 1, 0);
+    add_heads(first, 1, 1, 0);
+    add_heads(second, 1, 1, 0);
+    add_heads(flow, 1, 2, 0);
+    drain(400);
+
+    // C = phi - 1 is capped to the new quantum before the charge
+    index = find_charge(flow, 1);
+    if (model_phi[flow] != QUANTUM_MIN || index < 0 ||
+        charge_log[index].credit != (QUANTUM_MIN > 1 ? QUANTUM_MIN - 1 : QUANTUM_MIN)) begin
+      fail("activation did not take the new quantum");
+    end
+    if (ahead_activate_hits == 0) begin
+      fail("no lookahead read of a flow activated in the cycle before");
+    end
+  endtask
+
+  // the rewrite of a damaged phi is issued in the cycle before the flow's next selection
+  task automatic test_phi_rewrite_select();
+    int blocker;
+    int flow;
+    int index;
+    blocker = 0;
+    flow = 3;
+    queue_behind(blocker, MAX_PKT_LEN);
+    add_heads(flow, 1, 3, 0);
+    add_heads(flow, QUANTUM_MIN, 2, 0);
+    wait_arrivals(100);
+    write_quantum(flow, QUANTUM_MIN);
+    run_cycles(3);
+    u_flowtab.u_phi_ram.flip_bit(flow, 1);
+    u_flowtab.u_phi_release_ram.flip_bit(flow, 1);
+    u_alist.damage_words(flow, 1'b0, 1'b1);
+    model_phi_bad[flow] = 1'b1;
+    read_ok_percent = 100;
+    drain(2000);
+    index = find_charge(flow, 0);
+    if (index < 0 || charge_log[index].credit != QUANTUM_MIN ||
+        charge_log[index].ec != charge_log[index].rc) begin
+      fail("damaged phi must give C = configured quantum, EC = RC");
+    end
+    if (model_phi[flow] != QUANTUM_MIN) begin
+      fail("phi not replaced by the configured quantum");
+    end
+    if (rewrite_select_hits == 0) begin
+      fail("no selection in the cycle after a phi rewrite");
+    end
+  endtask
+
+  // The released flow takes the re-enqueue port while a long packet is read, and must join the
+  // list of RC, not the list that the unfinished packet's compares point at
+  task automatic test_release_in_service();
+    int released;
+    int busy;
+    int arriving;
+    int phi;
+    int left;
+    int long_len;
+    int waited;
+    released = 1;
+    busy = 2;
+    arriving = 3;
+    phi = QUANTUM_MIN;
+    left = phi > 3 ? 3 : phi - 1;
+    long_len = MAX_PKT_LEN < 10 ? MAX_PKT_LEN : 10;
+    cfg.quarantine_hold = 1'b1;
+    end_len_early = 1'b1;
+    release_slack = 2;
+    write_quantum(busy, phi);
+    run_cycles(4);
+
+    // the release is applied three cycles after the selection of the long packet, then in the
+    // cycle of its tail
+    for (int variant = 0; variant < 2; variant++) begin
+      int offset;
+      offset = variant == 0 ? 3 : long_len;
+      ecc_flow = released;
+      ecc_len = 1;
+      add_heads(released, 2, 2, 0);
+      wait_state(released, StateHeld, 400);
+      run_cycles(2);
+      add_heads(busy, phi - left, 1, 0);
+      add_heads(busy, long_len, 1, 0);
+      waited = 0;
+      while (!(engine_busy && engine_flow == busy && engine_len == long_len) && waited < 400) begin
+        run_cycles(1);
+        waited++;
+      end
+      run_cycles(offset - 3);
+      release_queue.push_back(released);
+      run_cycles(1);
+      add_heads(arriving, 1, 1, 0);
+      drain(1000);
+      if (count_pops(released) != 2 * (variant + 1)) begin
+        fail($sformatf("%0d packets of the released flow selected", count_pops(released)));
+      end
+    end
+    if (release_requeue_hits == 0) begin
+      fail("no release on the re-enqueue port while a packet was read");
+    end
+    if (release_tail_hits == 0) begin
+      fail("no release on the re-enqueue port in the cycle of a tail");
+    end
+  endtask
+
   task automatic run_test(string name);
     int errors_before;
     errors_before = errors;
@@ -1440,6 +1682,10 @@ module tb_sched;
       "release_arrival": test_release_arrival();
       "random_ecc": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 70, 85, 20);
       "random_hold": test_random(NUM_FLOWS > 16 ? 20000 : 40000, 40, 80, 90, 20, 1'b1);
+      "held_credit_next": test_held_credit_next();
+      "phi_ahead": test_phi_ahead();
+      "phi_rewrite_select": test_phi_rewrite_select();
+      "release_in_service": test_release_in_service();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == errors_before) begin
@@ -1482,7 +1728,11 @@ module tb_sched;
           "hold_release",
           "release_arrival",
           "random_ecc",
-          "random_hold"
+          "random_hold",
+          "held_credit_next",
+          "phi_ahead",
+          "phi_rewrite_select",
+          "release_in_service"
       };
       foreach (names[index]) begin
         run_test(names[index]);
