@@ -319,14 +319,34 @@ in its own way.
      - release copy of phi, read in the cycle before the release by the pick being registered
 
 The second's words arrive in the cycle after it moved up from the third, and a dequeue in that
-cycle moves them straight into the head. A place whose C is the held charge write takes it in the
-next cycle, before the register can change, because only a charge writes it and the next charge
-after a re-enqueue is at least one cycle later. Every read forwards the writes that it misses:
-the held charge write of its cycle for C, and the phi write of its cycle and a pending phi rewrite
-for phi. A flow in a list is neither in service nor idle, so no charge or activation writes its
-words while they are held. A rewrite that lands meanwhile carries the quantum that the flow's own
-service registers took at the selection that found the damage. A damaged phi whose rewrite could
-not be queued leaves its flag set in the re-enqueue words, so the next selection repeats FlowInit.
+cycle moves them straight into the head.
+
+The held charge write of C has three copies, and every charge loads all of them with one enable. The
+write register of the table also feeds the forwards of the lookahead and the arrival. The
+selection's copy serves a flow passed straight through, and the lists' copy serves the places. The
+copies are not reset and hold the same value from the first charge on, which the flow-table checker
+asserts in every cycle. A re-enqueued flow enters the head or the second place with a flag in place
+of C. In the next cycle the place takes C from the lists' copy, and a dequeue of the place or its
+move to the head in that cycle already takes the resolved value, so the selected words reach the
+service registers with the flag clear. The lists' copy cannot change before the end of that cycle,
+because only a charge loads it and the next charge after a re-enqueue is at least one cycle later.
+Only a flow passed straight through by its own re-enqueue keeps the flag into the cycle after its
+selection, where the selection's copy gives its C. No other flow can be charged in that cycle,
+because the flow passed through is the one in service.
+
+Every read forwards the writes that it misses. For C this is the held charge write. Phi is written
+one cycle late as well, so a phi read forwards the held phi write (decided in the cycle before the
+read), the phi write decided in the cycle of the read and a pending rewrite. A rewrite is pending up
+to and including the cycle in which it is issued and is the held phi write in the next cycle. A flow
+activated into the third place is therefore read by the lookahead in the next cycle with its new phi
+from the held write. A selection never reads the phi table, because its words come from a place, the
+activation, the release or the re-enqueue. The release read is made by the pick in the cycle before
+the release and forwards the phi writes of that cycle, and in the cycle of the release a pending
+rewrite of the released flow replaces the read value. A flow in a list is neither in service nor
+idle, so no charge or activation writes its words while they are held. A rewrite that lands
+meanwhile carries the quantum that the flow's own service registers took at the selection that found
+the damage. A damaged phi whose rewrite could not be queued leaves its flag set in the re-enqueue
+words, so the next selection repeats FlowInit.
 
 A damaged C or phi is reported and replaced at the selection of its flow, in the charge cycle
 after it, as before. The stored word is read when the flow moves up to the second place, at its
@@ -411,11 +431,16 @@ the same cycle, and a run of such cycles uses up packets that were queued before
 the released flow in the cycle of the release counts as backlog.
 
 QUARANTINE_FLOW comes from a second registered priority encoder over the held flows without a
-release request. Both encoders run from flops to flops. In the charge-to-selection loop the
-release adds only a 2:1 multiplexer with an early select on each list port. A fresh quantum
-forced at the charge (a double-bit end or a damaged phi) turns on every compare of the list pick,
-not only the one at k = 0, so the re-enqueued flow comes first whenever no other candidate lies in
-the current list.
+release request. Both encoders run from flops to flops. On the activation port the release has an
+early select, because the activation of an arrival is known early in the cycle. On the re-enqueue
+port the choice between the charged flow and the released flow follows the charge's valid bit and
+backlog, which come late, so it is a late 2:1 multiplexer among the prepared next states of the
+lists. A release on the re-enqueue port always gives the one-hot list bit 0, which is list RC mod q.
+It never takes the one-hot of the charge compares, because those still follow the packet in service
+when its tail is not read in that cycle. The released flow passes straight through when the current
+list holds no flow and takes no activation in that cycle. A fresh quantum forced at the charge (a
+double-bit end or a damaged phi) turns on every compare of the list pick, not only the one at k = 0,
+so the re-enqueued flow comes first whenever no other candidate lies in the current list.
 
 Parity errors never hold a flow. A damaged EC at activation starts the flow fresh, a damaged EC
 found by the sweep marks the flow stale, and a damaged C at selection is replaced by phi (the C
