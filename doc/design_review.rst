@@ -372,11 +372,15 @@ specification, the microarchitecture and the plan only. It found no fault for a 
 packets, one to four flows of 1-flit packets in one list, an arrival in the cycle a list empties,
 a charge into the current list, the activation and the re-enqueue meeting in a dequeued list, a
 quantum rewritten while the flow is backlogged, a double-bit end, a release in the cycle of a
-re-enqueue, the idle-port latency and the owner of the lookahead. Each row below was fixed in the
-plan before the RTL was written. Four timing changes were made during the implementation and were
-not reviewed: the lists' next state prepared for both outcomes of the dequeue and the re-enqueue,
-the re-enqueue's list passed one-hot, own copies of the held credit for the selection and the
-lists, and phi written a cycle late with forwarding.
+re-enqueue, the idle-port latency and the owner of the lookahead. Each row below but the last
+three was fixed in the plan before the RTL was written. Four timing changes were made during the implementation and were
+reviewed after their RTL, from the specification, the microarchitecture and the plan: the lists'
+next state prepared for both outcomes of the dequeue and the re-enqueue, the re-enqueue's list
+passed one-hot, own copies of the held credit for the selection and the lists, and phi written a
+cycle late with forwarding. That review found no fault in the design as described, but three
+places where the microarchitecture left open a choice that the changes made necessary. These are
+the last three rows. The RTL was then read for each of them and takes the correct option, so only
+the text was changed.
 
 .. list-table::
    :header-rows: 1
@@ -441,6 +445,41 @@ lists, and phi written a cycle late with forwarding.
      - low
      - The rule and a table of cases are in the plan, and the microarchitecture gives the rule.
      - ``a_places`` of the list checker in every simulation; ``make formal-lists``
+   * - The copies of the held credit were not described. X is re-enqueued with a new C into the
+       head of an empty later list while A is selected from the current list. In the next
+       cycle A's 1-flit packet is charged and overwrites the held credit, and X is selected from
+       that head. X's next charge must start from its own C. It would start from an older value
+       if the selection read a copy loaded only by a pass-through, or from A's credit if the
+       service registers took the flag instead of the value.
+     - low as written, high if built either way
+     - No RTL change. Every charge loads the write register and both copies with one enable, a
+       place resolves the flag from the lists' copy in the cycle after the re-enqueue (a dequeue
+       in that cycle included), and only a pass-through carries the flag into the selection's
+       copy. The microarchitecture now says so.
+     - ``held_credit_next`` of the scheduler unit test; ``a_held_credit_copies`` of the flow-table
+       checker in every simulation
+   * - The phi forwarding sentence described the write timing from before phi was written a
+       cycle late. Z is activated with a new quantum into the third place of the first occupied
+       list, and the head is dequeued in the next cycle, so the lookahead's read of Z in that cycle
+       is used at once while the stored phi is still the old one. A selection also follows a phi
+       rewrite in the next cycle.
+     - low as written, high (a stale phi) if built as the sentence reads
+     - No RTL change. The lookahead forwards the phi write of its cycle, the held phi write and a
+       pending rewrite, and the release read forwards the writes of the pick cycle and a pending
+       rewrite. The microarchitecture now gives this rule and says when a rewrite is pending.
+     - ``phi_ahead`` and ``phi_rewrite_select`` of the scheduler unit test; ``a_select_phi`` of
+       the flow-table checker
+   * - The release on the re-enqueue port was not covered by the one-hot list and the early
+       select. R is released with backlog while an arrival activates an idle flow, and Y's packet
+       is in service with its tail not read in that cycle. Y's compares point one list ahead, so
+       R would join list RC + 1 if it took their one-hot.
+     - low as written, high (wrong list) if built that way
+     - No RTL change. A release on the re-enqueue port drives the one-hot bit 0 and list RC mod q,
+       and the choice between it and the charged flow follows the charge's valid bit late. The
+       microarchitecture now says so and no longer calls that select early.
+     - ``release_in_service`` of the scheduler unit test, with the release in the middle of the
+       packet and in the cycle of its tail, and a check of the list of every such release in the
+       whole unit test; ``release_meets_requeue``
 
 Open points before release
 --------------------------
