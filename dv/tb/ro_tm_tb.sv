@@ -518,6 +518,14 @@ module ro_tm_tb;
         cycle_limit = 200_000;
         test_far_list(test_name == "phi_far_list");
       end
+      "release_postponed": begin
+        cycle_limit = 400_000;
+        test_release_postponed();
+      end
+      "ecc_end_far_list": begin
+        cycle_limit = 200_000;
+        test_ecc_end_far_list();
+      end
       default: ctx.error($sformatf("no test named %s", test_name));
     endcase
     end_test();

@@ -11,6 +11,15 @@ localparam int FarAttempts = 3;
 // the damaged flit, unless a later one is needed to make the charge reach the other list
 localparam int FarFaultFlit = (MAX_PKT_LEN * 25 / 32 < MAX_PKT_LEN - 2) ?
     MAX_PKT_LEN * 25 / 32 : MAX_PKT_LEN - 2;
+// credits returned later than any test runs, until the test dates them
+localparam int CreditParked = 1_000_000;
+// flows of release_postponed: Y is read from a backlog of 1-flit packets, X arrives idle
+localparam int PostponeY = 0;
+localparam int PostponeFillFlows = (NUM_FLOWS < 8) ? 2 : 8;
+localparam int PostponeX = PostponeFillFlows + 1;
+// Y's packets after the credits are used up: one to time a read, one charged in the meeting and
+// one left queued behind it
+localparam int PostponeBacklog = 3;
 
 task automatic test_smoke();
   for (int i = 0; i < 12; i++) xbar.send(i % 4, random_range(1, max_length(8)));
@@ -704,6 +713,144 @@ task automatic test_release_meets_requeue();
   check_counters();
 endtask
 
+// One release of a held flow H, due in the cycle in which X's head arrives at the scheduler while
+// Y is charged for a 1-flit packet and requeued. The release must wait for the next cycle with a
+// free list port. X leads the current list with Y behind it and H goes in behind Y, so exactly
+// one packet of Y leaves between X and H. Y is held on parked credits with its next packet
+// selected, and one credit is returned at a time. The first return times the read that follows a
+// return, and the second is placed so that Y's read meets the arrival and the release.
+task automatic postponed_release_attempt(output bit met);
+  int held = NoPacket;
+  int earlier;
+  int x_at;
+  int h_at;
+  longint sent_before;
+  longint credit_cycle;
+  longint read_lag;
+  longint meet_cycle;
+  longint held_stored;
+  longint limit;
+  met = 1'b0;
+
+  // a clean start, every flow stale
+  reset_port(2);
+  xbar.flush();
+  wait_port_ready();
+  reg_write(RegScrubInterval, 0);
+  reg_write(RegCtrl, 1);
+  for (int f = 0; f <= PostponeX; f++) set_quantum(f, QUANTUM_MAX);
+
+  // a held flow with a packet queued
+  for (int attempt = 0; attempt < 10 && held == NoPacket; attempt++) begin
+    int seen = sb.ecc_ends_seen;
+    ecc_double_hit(1, PostponeFillFlows, 6, "");
+    if (sb.ecc_ends_seen == seen) return;
+    if (!sb.ecc_end_on_tail) held = sb.ecc_end_flow;
+    else wait_drain();
+  end
+  if (held == NoPacket) begin
+    ctx.error("no flow was held to release");
+    return;
+  end
+  sb.held_flow = held;
+  set_cap(held, BUF_FLITS / 4);
+  while (!only_flow_pending(held) || sb.expect_outstanding != sb.expect_queue[held].size() ||
+         sb.link_open)
+    @(posedge clk);
+  if (sb.expect_queue[held].size() == 0) xbar.send(held, 1);
+  wait_held_only(held);
+  reg_check(RegQuarantineFlow, word(held) | 32'h8000_0000, "QUARANTINE_FLOW");
+  while (rx.credit_due.size() != 0 || rx.outstanding != 0) @(posedge clk);
+  held_stored = sb.held_flits(held);
+
+  // At the proof size the held packets can leave too little room for Y's backlog and X's head.
+  if (held_stored + PostponeBacklog + MAX_PKT_LEN > BUF_FLITS) begin
+    $display("MEASURE release_postponed flow %0d holds %0d flits, no room for the meeting", held,
+             held_stored);
+    sb.held_flow = NoPacket;
+    return;
+  end
+
+  // Y uses up every credit and waits with its next packet selected
+  sb.order_flow.delete();
+  sb.order_length.delete();
+  sb.order_cycle.delete();
+  earlier = sb.model.releases_postponed();
+  sent_before = rx.flits;
+  rx.credit_delay = CreditParked;
+  repeat (LINK_CREDITS + PostponeBacklog) xbar.send(PostponeY, 1);
+  limit = ctx.cycle + RecoveryWait;
+  while (!(only_flow_pending(held) && rx.acked >= rx.tx_new) && ctx.cycle < limit)
+    @(posedge clk);
+  wait_cycles(8);
+  if (rx.flits - sent_before != longint'(LINK_CREDITS))
+    ctx.error($sformatf("%0d flits sent on %0d credits", rx.flits - sent_before, LINK_CREDITS));
+
+  // the read that follows a credit return
+  credit_cycle = ctx.cycle + 4;
+  rx.credit_due[0] = credit_cycle;
+  while (sb.order_flow.size() <= LINK_CREDITS && ctx.cycle < credit_cycle + 40) @(posedge clk);
+  if (sb.order_flow.size() <= LINK_CREDITS) begin
+    ctx.error("no flit left on a returned credit");
+    rx.credit_delay = 1;
+    return;
+  end
+  read_lag = sb.order_cycle[LINK_CREDITS] - 3 - credit_cycle;
+
+  // the meeting, with X's head and the release write completing 2 cycles ahead of it
+  meet_cycle = ctx.cycle + 12;
+  rx.credit_due[0] = meet_cycle - read_lag;
+  sb.held_flow = NoPacket;
+  fork
+    begin
+      wait_until(meet_cycle - 4);
+      xbar.send(PostponeX, 1);
+    end
+    write_at(meet_cycle - 2, RegQuarantineRelease, word(held));
+  join
+  wait_cycles(8);
+  if (xbar.head_transfer_cycle != meet_cycle - 2)
+    $display("%0d head of flow %0d transferred in cycle %0d, planned for %0d", ctx.cycle,
+             PostponeX, xbar.head_transfer_cycle, meet_cycle - 2);
+  foreach (rx.credit_due[i]) rx.credit_due[i] = ctx.cycle;
+  rx.credit_delay = 1;
+  reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+  wait_drain();
+  met = sb.model.releases_postponed() > earlier;
+
+  // X, one packet of Y, then H
+  x_at = sb.order_find(PostponeX, 0);
+  h_at = sb.order_find(held, 0);
+  $display("MEASURE release_postponed flow %0d held %0d flits, read lag %0d, met %0b, from X: %s",
+           held, held_stored, read_lag, met, flows_since((x_at > 2) ? x_at - 2 : 0));
+  if (met && (x_at == NoPacket || h_at != x_at + 2 || sb.order_flow[x_at+1] != PostponeY))
+    ctx.error($sformatf("flow %0d released in the cycle of the arrival of flow %0d: link order%s",
+                        held, PostponeX, link_order()));
+  if (sb.expect_queue[held].size() != 0)
+    ctx.error($sformatf("%0d packets of the released flow %0d never left",
+                        sb.expect_queue[held].size(), held));
+  wait_link_settled();
+  set_cap(held, BUF_FLITS);
+endtask
+
+// A release due in a cycle in which an arrival activates an idle flow and a charge requeues a
+// backlogged one waits for a free list port. The reference model counts the cycles in which a
+// due release waits and checks the link order that follows.
+task automatic test_release_postponed();
+  bit met = 1'b0;
+  sb.model.set_fault_injection(1'b1);
+  rx.ack_interval = 1;
+  for (int attempt = 0; attempt < 8 && !met && ctx.errors == 0; attempt++)
+    postponed_release_attempt(met);
+  $display("MEASURE release_postponed %0d cycles with a due release waiting, cover point hit %0d",
+           sb.model.releases_postponed(), dut.u_cover.release_postponed_hits);
+  if (!met) ctx.error("no due release met an activation and a requeue in its cycle");
+  if (dut.u_cover.release_postponed_hits == 0)
+    ctx.error("cover point c_release_postponed not hit");
+  reg_write(RegCtrl, 0);
+  check_counters();
+endtask
+
 // The credit word of an idle flow is damaged in the flow table. Its next activation is not
 // fresh, so the word is used and the flow must get a fresh quantum (C = phi, EC = RC) even with
 // the hold set. A first packet of quantum - 1 flits leaves EC = RC, one of a whole quantum
@@ -725,6 +872,8 @@ task automatic test_flowtab_parity(bit ahead);
     wait_drain();
     sb.model.note_credit_fault(flow);
     dut.u_flowtab.u_credit_ram.flip_bit(flow, round);
+    dut.u_flowtab.u_ec_ram.flip_bit(flow, RC_W + 1 + round);
+    dut.u_alist.damage_words(flow, 1'b1, 1'b0);
     sb.expected_count[CntFlowtabParity]++;
 
     // both flows backlogged behind a packet that holds the link, in 1-flit packets
@@ -829,6 +978,9 @@ task automatic far_list_attempt(int distance, bit phi_fault);
 
   if (phi_fault) begin
     dut.u_flowtab.u_phi_ram.flip_bit(FarA, 0);
+    dut.u_flowtab.u_phi_release_ram.flip_bit(FarA, 0);
+    dut.u_alist.damage_words(FarA, 1'b0, 1'b1);
+    dut.u_ebrr.damage_service(FarA);
     sb.model.note_phi_fault(FarA);
     sb.expected_count[CntFlowtabParity]++;
   end else if (watch_entry < 0) begin
@@ -882,4 +1034,154 @@ task automatic test_far_list(bit phi_fault);
       ctx.error($sformatf("no fresh end with the next list at RC+%0d in %0d attempts", distance,
                           FarAttempts));
   end
+endtask
+
+// As far_list_attempt, with flit k of A's first packet damaged and credits for exactly the reads
+// up to flit k, so flit k + 1 is not read in the cycle after flit k and flit k ends the packet.
+// The charge for k flits would send A at least as far as B.
+task automatic ecc_end_far_attempt(int distance, output bit at_flit);
+  int quantum = QUANTUM_MIN;
+  int credit_b = (distance * quantum <= MAX_PKT_LEN) ? quantum : 1;
+  int length_b = credit_b + (distance - 1) * quantum + 3;
+  int credit_a = quantum;
+  int fault_flit = FarFaultFlit;
+  int blocker_length = (LINK_CREDITS < MAX_PKT_LEN) ? LINK_CREDITS + MAX_PKT_LEN / 4 :
+      MAX_PKT_LEN;
+  int first_order;
+  int a_at = NoPacket;
+  int ends_before = sb.ecc_ends_seen;
+  int reads;
+  longint sent_before;
+  longint limit;
+  tb_packet packet_a;
+  at_flit = 1'b0;
+
+  if (length_b > credit_b + distance * quantum - 1) length_b = credit_b + distance * quantum - 1;
+  if (length_b > MAX_PKT_LEN) length_b = MAX_PKT_LEN;
+  while (fault_flit < MAX_PKT_LEN - 1 && charge_rounds(credit_a, fault_flit, quantum) < distance)
+    fault_flit++;
+  if (charge_rounds(credit_a, fault_flit, quantum) < distance) begin
+    credit_a = 1;
+    fault_flit = FarFaultFlit;
+    while (fault_flit < MAX_PKT_LEN - 1 &&
+           charge_rounds(credit_a, fault_flit, quantum) < distance)
+      fault_flit++;
+  end
+  if (charge_rounds(credit_b, length_b, quantum) != distance ||
+      charge_rounds(credit_a, fault_flit, quantum) < distance)
+    ctx.error($sformatf("B's %0d flits from C %0d or A's %0d from C %0d do not reach list RC+%0d",
+                        length_b, credit_b, fault_flit, credit_a, distance));
+
+  // a clean start, and RC moved on by a random number of rounds
+  reset_port(2);
+  xbar.flush();
+  wait_port_ready();
+  reg_write(RegScrubInterval, 0);
+  set_quantum(FarA, quantum);
+  set_quantum(FarB, quantum);
+  set_quantum(FarAdvance, quantum);
+  if (chance(50)) begin
+    xbar.send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
+    xbar.send(FarAdvance, 1);
+    wait_drain();
+  end
+  if (credit_b == 1) xbar.send(FarB, quantum - 1);
+  if (credit_a == 1) xbar.send(FarA, quantum - 1);
+  wait_drain();
+  while (rx.credit_due.size() != 0 || rx.outstanding != 0) @(posedge clk);
+
+  // the blocker takes every credit, B and A queue behind it
+  first_order = sb.order_flow.size();
+  sent_before = rx.flits;
+  freeze_link(FarBlocker);
+  packet_a = xbar.new_packet(FarA, MAX_PKT_LEN);
+  xbar.send(FarB, length_b);
+  xbar.queue_packet(packet_a);
+  xbar.send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+  xbar.send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+  watch_data  = packet_a.data[fault_flit-1];
+  watch_entry = -1;
+  watch_armed = 1'b1;
+  wait_crossbar_idle();
+  wait_cycles(8);
+  if (rx.flits - sent_before != longint'(LINK_CREDITS))
+    ctx.error($sformatf("%0d flits of the blocker sent on %0d credits", rx.flits - sent_before,
+                        LINK_CREDITS));
+  if (watch_entry < 0) begin
+    ctx.error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
+    watch_armed = 1'b0;
+  end else begin
+    int word_index = random_range(0, NUM_WORDS - 1);
+    int first = random_range(0, CodeBits - 1);
+    int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+    flip_ram_bit(watch_entry, code_bit(word_index, first));
+    flip_ram_bit(watch_entry, code_bit(word_index, second));
+    flips_done++;
+    sb.model.note_double_fault();
+    sb.ecc_ends_allowed = 1;
+  end
+  reads = blocker_length - int'(rx.flits - sent_before) + length_b + fault_flit;
+  $display("%0d far list RC+%0d: B sends %0d from C %0d, A flit %0d damaged from C %0d, %0d read",
+           ctx.cycle, distance, length_b, credit_b, fault_flit, credit_a, reads);
+
+  // Credits are released one by one from the front of the receiver's queue, for exactly the
+  // reads up to the damaged flit. Those of later flits stay parked until the end has left.
+  limit = ctx.cycle + RecoveryWait;
+  rx.credit_delay = CreditParked;
+  foreach (rx.credit_due[i]) rx.credit_due[i] = ctx.cycle + longint'(CreditParked);
+  rx.hold = 1'b0;
+  while (reads > 0 && ctx.cycle < limit) begin
+    foreach (rx.credit_due[i]) begin
+      if (reads > 0 && rx.credit_due[i] > ctx.cycle + longint'(CreditParked / 2)) begin
+        rx.credit_due[i] = ctx.cycle;
+        reads--;
+      end
+    end
+    @(posedge clk);
+  end
+  while (sb.ecc_ends_seen == ends_before && ctx.cycle < limit) @(posedge clk);
+  wait_cycles(16);
+  foreach (rx.credit_due[i]) rx.credit_due[i] = ctx.cycle;
+  rx.credit_delay = 1;
+
+  wait_drain();
+  while (sb.ecc_end_next) @(posedge clk);
+  sb.ecc_ends_allowed = 0;
+  wait_link_settled();
+  for (int i = first_order; i < sb.order_flow.size() && a_at == NoPacket; i++)
+    if (sb.order_flow[i] == FarA) a_at = i;
+  at_flit = a_at != NoPacket && sb.order_length[a_at] == fault_flit;
+  $display("MEASURE ecc_end_far_list RC+%0d packets flow/length: %s", distance,
+           flows_since(first_order));
+  if (sb.ecc_ends_seen == ends_before)
+    ctx.error($sformatf("no packet ended by the double-bit error for list RC+%0d", distance));
+  else if (!at_flit)
+    ctx.error($sformatf("flow %0d's packet ended after %0d flits, not at damaged flit %0d", FarA,
+                        a_at == NoPacket ? 0 : sb.order_length[a_at], fault_flit));
+  find_log_entry(ERR_ECC_UNCORRECTABLE, FarA);
+  check_counters();
+endtask
+
+// every distance that one charge of k flits can reach, at least once each
+task automatic test_ecc_end_far_list();
+  int farthest = 1 + (MAX_PKT_LEN - 2) / QUANTUM_MIN;
+  sb.model.set_fault_injection(1'b1);
+  if (farthest > NUM_LISTS - 1) farthest = NUM_LISTS - 1;
+  rx.credit_delay = 1;
+  rx.ack_interval = 1;
+  for (int distance = 1; distance <= farthest; distance++) begin
+    int found = sb.model.far_end_count(distance);
+    bit at_flit = 1'b0;
+    for (int attempt = 0;
+         attempt < FarAttempts && !(at_flit && sb.model.far_end_count(distance) > found);
+         attempt++)
+      ecc_end_far_attempt(distance, at_flit);
+    $display("MEASURE ecc_end_far_list RC+%0d cases %0d: %s", distance,
+             sb.model.far_end_count(distance) - found, sb.model.far_end_text);
+    if (sb.model.far_end_count(distance) == found)
+      ctx.error($sformatf("no end at the damaged flit with the next list at RC+%0d in %0d tries",
+                          distance, FarAttempts));
+  end
+  $display("MEASURE ecc_end_far_list cover point hit %0d times", dut.u_cover.ecc_end_far_hits);
+  if (dut.u_cover.ecc_end_far_hits == 0) ctx.error("cover point c_ecc_end_far_list not hit");
 endtask
