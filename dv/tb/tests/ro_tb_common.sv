@@ -3,6 +3,8 @@ localparam longint RecoveryWait = 3000;
 localparam longint MeetSettle = 24;
 // the access phase of an APB write started after a rising edge completes 3 cycles later
 localparam longint ApbDoneLag = 3;
+// flows filled around the one that a double-bit fault is to hold
+localparam int HoldFillFlows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
 bit writer_stop;
 
 task automatic wait_cycles(int count);

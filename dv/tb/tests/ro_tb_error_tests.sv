@@ -317,8 +317,8 @@ task automatic ecc_double_hit(int first_flow, int flows, int attempts, string ev
 endtask
 
 // a double-bit fault off the stored tail holds the damaged flow, one on the tail holds nothing
-task automatic hold_one_flow(output int flow);
-  int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
+task automatic hold_one_flow(output int flow,
+                             input int flows = HoldFillFlows);
   flow = NoPacket;
   for (int attempt = 0; attempt < 10 && flow == NoPacket; attempt++) begin
     int seen = sb.ecc_ends_seen;
@@ -334,6 +334,13 @@ function automatic bit only_flow_pending(int flow);
   foreach (xbar.pending[i]) if (xbar.pending[i].flow != flow) return 1'b0;
   return 1'b1;
 endfunction
+
+// every other flow's packets have left and every packet of the flow is stored
+task automatic wait_others_drained(int flow);
+  while (!only_flow_pending(flow) || sb.expect_outstanding != sb.expect_queue[flow].size() ||
+         sb.link_open)
+    @(posedge clk);
+endtask
 
 task automatic test_ecc_double(bit hold);
   int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
@@ -370,9 +377,7 @@ task automatic test_ecc_double(bit hold);
     wait_drain();
   end else begin
     // every other flow drains while the damaged one waits, its xoff may stop the crossbar
-    while (!only_flow_pending(flow) || sb.expect_outstanding != sb.expect_queue[flow].size() ||
-           sb.link_open)
-      @(posedge clk);
+    wait_others_drained(flow);
     wait_cycles(200);
     if (sb.expect_queue[flow].size() == 0) ctx.error("no packet of the quarantined flow was held");
     reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");

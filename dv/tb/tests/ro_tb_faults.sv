@@ -59,27 +59,26 @@ function automatic void inject_single();
   flips_done++;
 endfunction
 
-function automatic void inject_double();
-  int entry = pick_entry();
+// two bits of one code word in the entry
+function automatic void flip_two_bits(int entry);
   int word_index = random_range(0, NUM_WORDS - 1);
   int first = random_range(0, CodeBits - 1);
   int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
-  if (ctx.verbose) $display("%0d double-bit fault in entry %0d", ctx.cycle, entry);
   flip_ram_bit(entry, code_bit(word_index, first));
   flip_ram_bit(entry, code_bit(word_index, second));
   flips_done++;
   sb.model.note_double_fault();
 endfunction
 
+function automatic void inject_double();
+  int entry = pick_entry();
+  if (ctx.verbose) $display("%0d double-bit fault in entry %0d", ctx.cycle, entry);
+  flip_two_bits(entry);
+endfunction
+
 function automatic void damage_entry(int entry);
-  int word_index = random_range(0, NUM_WORDS - 1);
-  int first = random_range(0, CodeBits - 1);
-  int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
   $display("%0d double-bit fault in entry %0d", ctx.cycle, entry);
-  flip_ram_bit(entry, code_bit(word_index, first));
-  flip_ram_bit(entry, code_bit(word_index, second));
-  flips_done++;
-  sb.model.note_double_fault();
+  flip_two_bits(entry);
 endfunction
 
 function automatic void watch_bank(int bank, logic enable, logic write, int index, data_t data);

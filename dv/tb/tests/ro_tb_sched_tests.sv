@@ -617,6 +617,18 @@ task automatic wait_held_only(int flow);
     ctx.error($sformatf("no packet of held flow %0d stored", flow));
 endtask
 
+// a held flow to release, its xoff raised at a quarter of the buffer
+task automatic quarantine_one_flow(output int flow,
+                                   input int flows = HoldFillFlows);
+  hold_one_flow(flow, flows);
+  if (flow == NoPacket) begin
+    ctx.error("no flow was held to release");
+    return;
+  end
+  sb.held_flow = flow;
+  set_cap(flow, BUF_FLITS / 4);
+endtask
+
 function automatic string link_order();
   string text = "";
   foreach (sb.order_flow[i]) text = {text, $sformatf(" %0d", sb.order_flow[i])};
@@ -636,13 +648,8 @@ task automatic release_meet(bit requeue, int offset, output bit met);
   longint lag;
   longint aim;
   met = 1'b0;
-  hold_one_flow(held);
-  if (held == NoPacket) begin
-    ctx.error("no flow was held to release");
-    return;
-  end
-  sb.held_flow = held;
-  set_cap(held, BUF_FLITS / 4);
+  quarantine_one_flow(held);
+  if (held == NoPacket) return;
   for (int i = 0; i < 2; i++) xbar.send(held, random_range(1, max_length(4)));
   wait_held_only(held);
   reg_check(RegQuarantineFlow, word(held) | 32'h8000_0000, "QUARANTINE_FLOW");
@@ -720,7 +727,7 @@ endtask
 // selected, and one credit is returned at a time. The first return times the read that follows a
 // return, and the second is placed so that Y's read meets the arrival and the release.
 task automatic postponed_release_attempt(output bit met);
-  int held = NoPacket;
+  int held;
   int earlier;
   int x_at;
   int h_at;
@@ -741,22 +748,9 @@ task automatic postponed_release_attempt(output bit met);
   for (int f = 0; f <= PostponeX; f++) set_quantum(f, QUANTUM_MAX);
 
   // a held flow with a packet queued
-  for (int attempt = 0; attempt < 10 && held == NoPacket; attempt++) begin
-    int seen = sb.ecc_ends_seen;
-    ecc_double_hit(1, PostponeFillFlows, 6, "");
-    if (sb.ecc_ends_seen == seen) return;
-    if (!sb.ecc_end_on_tail) held = sb.ecc_end_flow;
-    else wait_drain();
-  end
-  if (held == NoPacket) begin
-    ctx.error("no flow was held to release");
-    return;
-  end
-  sb.held_flow = held;
-  set_cap(held, BUF_FLITS / 4);
-  while (!only_flow_pending(held) || sb.expect_outstanding != sb.expect_queue[held].size() ||
-         sb.link_open)
-    @(posedge clk);
+  quarantine_one_flow(held, PostponeFillFlows);
+  if (held == NoPacket) return;
+  wait_others_drained(held);
   if (sb.expect_queue[held].size() == 0) xbar.send(held, 1);
   wait_held_only(held);
   reg_check(RegQuarantineFlow, word(held) | 32'h8000_0000, "QUARANTINE_FLOW");
@@ -907,6 +901,48 @@ function automatic string flows_since(int first);
   return text;
 endfunction
 
+// a clean start, and RC moved on by a random number of rounds
+task automatic far_list_start(int quantum, int credit_a, int credit_b);
+  reset_port(2);
+  xbar.flush();
+  wait_port_ready();
+  reg_write(RegScrubInterval, 0);
+  set_quantum(FarA, quantum);
+  set_quantum(FarB, quantum);
+  set_quantum(FarAdvance, quantum);
+  if (chance(50)) begin
+    xbar.send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
+    xbar.send(FarAdvance, 1);
+    wait_drain();
+  end
+
+  // credit 1 without a fresh quantum at the next activation
+  if (credit_b == 1) xbar.send(FarB, quantum - 1);
+  if (credit_a == 1) xbar.send(FarA, quantum - 1);
+  wait_drain();
+endtask
+
+// B and A queued behind the blocker, each with a short packet after its first
+task automatic far_list_queue(int length_b, output tb_packet packet_a);
+  freeze_link(FarBlocker);
+  packet_a = xbar.new_packet(FarA, MAX_PKT_LEN);
+  xbar.send(FarB, length_b);
+  xbar.queue_packet(packet_a);
+  xbar.send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+  xbar.send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+endtask
+
+// a double-bit fault in the entry that took the watched flit of A
+function automatic void damage_watched_flit(int fault_flit);
+  if (watch_entry < 0) begin
+    ctx.error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
+    watch_armed = 1'b0;
+  end else begin
+    flip_two_bits(watch_entry);
+    sb.ecc_ends_allowed = 1;
+  end
+endfunction
+
 // One attempt at a fresh end of flow A with the current list left empty and flow B the distance
 // ahead. Both flows are queued behind a blocker on a held link, B first. B's first packet is
 // charged into list RC + distance, then A's first packet ends in a fresh quantum, either by a
@@ -942,32 +978,10 @@ task automatic far_list_attempt(int distance, bit phi_fault);
     ctx.error($sformatf("%0d flits from credit %0d do not reach list RC+%0d", length_b, credit_b,
                         distance));
 
-  // a clean start, and RC moved on by a random number of rounds
-  reset_port(2);
-  xbar.flush();
-  wait_port_ready();
-  reg_write(RegScrubInterval, 0);
-  set_quantum(FarA, quantum);
-  set_quantum(FarB, quantum);
-  set_quantum(FarAdvance, quantum);
-  if (chance(50)) begin
-    xbar.send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
-    xbar.send(FarAdvance, 1);
-    wait_drain();
-  end
-
-  // credit 1 without a fresh quantum at the next activation
-  if (credit_b == 1) xbar.send(FarB, quantum - 1);
-  if (credit_a == 1) xbar.send(FarA, quantum - 1);
-  wait_drain();
+  far_list_start(quantum, credit_a, credit_b);
 
   first_order = sb.order_flow.size();
-  freeze_link(FarBlocker);
-  packet_a = xbar.new_packet(FarA, MAX_PKT_LEN);
-  xbar.send(FarB, length_b);
-  xbar.queue_packet(packet_a);
-  xbar.send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
-  xbar.send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+  far_list_queue(length_b, packet_a);
   if (!phi_fault) begin
     watch_data  = packet_a.data[fault_flit-1];
     watch_entry = -1;
@@ -983,18 +997,8 @@ task automatic far_list_attempt(int distance, bit phi_fault);
     dut.u_ebrr.damage_service(FarA);
     sb.model.note_phi_fault(FarA);
     sb.expected_count[CntFlowtabParity]++;
-  end else if (watch_entry < 0) begin
-    ctx.error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
-    watch_armed = 1'b0;
   end else begin
-    int word_index = random_range(0, NUM_WORDS - 1);
-    int first = random_range(0, CodeBits - 1);
-    int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
-    flip_ram_bit(watch_entry, code_bit(word_index, first));
-    flip_ram_bit(watch_entry, code_bit(word_index, second));
-    flips_done++;
-    sb.model.note_double_fault();
-    sb.ecc_ends_allowed = 1;
+    damage_watched_flit(fault_flit);
   end
   $display("%0d far list RC+%0d, %s: B sends %0d from C %0d, A sends %0d from C %0d%s", ctx.cycle,
            distance, phi_fault ? "damaged phi" : "double-bit error", length_b, credit_b,
@@ -1072,33 +1076,13 @@ task automatic ecc_end_far_attempt(int distance, output bit at_flit);
     ctx.error($sformatf("B's %0d flits from C %0d or A's %0d from C %0d do not reach list RC+%0d",
                         length_b, credit_b, fault_flit, credit_a, distance));
 
-  // a clean start, and RC moved on by a random number of rounds
-  reset_port(2);
-  xbar.flush();
-  wait_port_ready();
-  reg_write(RegScrubInterval, 0);
-  set_quantum(FarA, quantum);
-  set_quantum(FarB, quantum);
-  set_quantum(FarAdvance, quantum);
-  if (chance(50)) begin
-    xbar.send(FarAdvance, random_range(quantum, MAX_PKT_LEN));
-    xbar.send(FarAdvance, 1);
-    wait_drain();
-  end
-  if (credit_b == 1) xbar.send(FarB, quantum - 1);
-  if (credit_a == 1) xbar.send(FarA, quantum - 1);
-  wait_drain();
+  far_list_start(quantum, credit_a, credit_b);
   while (rx.credit_due.size() != 0 || rx.outstanding != 0) @(posedge clk);
 
   // the blocker takes every credit, B and A queue behind it
   first_order = sb.order_flow.size();
   sent_before = rx.flits;
-  freeze_link(FarBlocker);
-  packet_a = xbar.new_packet(FarA, MAX_PKT_LEN);
-  xbar.send(FarB, length_b);
-  xbar.queue_packet(packet_a);
-  xbar.send(FarB, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
-  xbar.send(FarA, random_range(1, (BUF_FLITS < 64) ? 1 : 3));
+  far_list_queue(length_b, packet_a);
   watch_data  = packet_a.data[fault_flit-1];
   watch_entry = -1;
   watch_armed = 1'b1;
@@ -1107,19 +1091,7 @@ task automatic ecc_end_far_attempt(int distance, output bit at_flit);
   if (rx.flits - sent_before != longint'(LINK_CREDITS))
     ctx.error($sformatf("%0d flits of the blocker sent on %0d credits", rx.flits - sent_before,
                         LINK_CREDITS));
-  if (watch_entry < 0) begin
-    ctx.error($sformatf("flit %0d of flow %0d never reached the buffer RAM", fault_flit, FarA));
-    watch_armed = 1'b0;
-  end else begin
-    int word_index = random_range(0, NUM_WORDS - 1);
-    int first = random_range(0, CodeBits - 1);
-    int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
-    flip_ram_bit(watch_entry, code_bit(word_index, first));
-    flip_ram_bit(watch_entry, code_bit(word_index, second));
-    flips_done++;
-    sb.model.note_double_fault();
-    sb.ecc_ends_allowed = 1;
-  end
+  damage_watched_flit(fault_flit);
   reads = blocker_length - int'(rx.flits - sent_before) + length_b + fault_flit;
   $display("%0d far list RC+%0d: B sends %0d from C %0d, A flit %0d damaged from C %0d, %0d read",
            ctx.cycle, distance, length_b, credit_b, fault_flit, credit_a, reads);
