@@ -8,4 +8,5 @@ dv/checkers/ro_alist_checker.sv
 dv/checkers/ro_ebrr_checker.sv
 dv/checkers/ro_tm_checker.sv
 dv/checkers/ro_cover.sv
+dv/checkers/ro_accounting_state.sv
 dv/checkers/ro_accounting_checker.sv

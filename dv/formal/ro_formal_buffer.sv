@@ -1,7 +1,9 @@
 module ro_formal_buffer
   import ro_pkg::*;
 #(
-    parameter int REF_W = ADDR_W + 1
+    parameter int REF_W = ADDR_W + 1,
+    // the whole design also has the list heads and the packet counts of the other harnesses
+    parameter bit WHOLE_DESIGN = 1'b1
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -61,7 +63,7 @@ module ro_formal_buffer
     input logic   [REF_W-1:0]                     pq_head        [NUM_FLOWS],
     input addr_t                                  pq_tail        [NUM_FLOWS],
     input logic   [REF_W-1:0]                     pq_link        [BUF_FLITS],
-    input count_t                                 packets_q      [NUM_FLOWS],
+    input count_t                                 lists_packets_q[NUM_FLOWS],
     input count_t                                 contract_packets_q[NUM_FLOWS],
     // list heads and the packet queue state kept for them
     input logic   [NUM_LISTS-1:0]                 list_occupied_q,
@@ -94,387 +96,124 @@ module ro_formal_buffer
     input len_t                                   drain_end_len_q,
     input count_t                                 drain_unreported_q,
     input logic                                   drain_free_valid,
-    input addr_t                                  drain_free_addr
+    input addr_t                                  drain_free_addr,
+    // shadow state for the assumptions of the buffer harness
+    output count_t                                packets_q      [NUM_FLOWS],
+    output queue_head_t                           queue_state    [NUM_FLOWS]
 );
 
-  localparam int SumW = COUNT_W + 2;
-  localparam len_t LastPos = len_t'(MAX_PKT_LEN - 1);
-  localparam logic [1:0] IntakeOpen = 2'd1;
-  localparam logic [1:0] IntakeUnused = 2'd3;
+  // the proof reads the arrays, so it needs no write ports or read checks
+  logic [1:0] pq_head_write_en;
+  flow_t [1:0] pq_head_write_flow;
+  logic [1:0][REF_W-1:0] pq_head_write_data;
+  logic pq_tail_write_en;
+  logic pq_link_write_en;
+  addr_t pq_link_write_addr;
+  flow_t [PQ_LOOKUPS-1:0] pq_lookup_flow;
+  logic [PQ_LOOKUPS-1:0][REF_W-1:0] pq_stored_head;
+  logic [REF_W-1:0] pq_pending_next;
+  addr_t pq_pending_tail;
+  addr_t follow_addr;
+  addr_t follow_next;
+  logic follow_is_last;
+  addr_t drain_link_addr;
+  addr_t drain_link_next;
 
-  typedef logic [SumW-1:0] sum_t;
-  typedef logic [COUNT_W-1:0] queue_index_t;
-
-  typedef struct packed {
-    addr_t addr;
-    logic  last;
-  } link_t;
-
-  // flit state kept beside the buffer
-  logic [BUF_FLITS-1:0] stored;
-  len_t position_q[BUF_FLITS];
-  logic [BUF_FLITS-1:0] last_q;
-  logic [BUF_FLITS-1:0] tail_q;
-  logic [BUF_FLITS-1:0] uncounted_q;
-  logic [BUF_FLITS-1:0] uncounted_d;
-  logic [BUF_FLITS-1:0] aborted_q;
-  logic [BUF_FLITS-1:0] aborted_d;
-  len_t write_position;
-
-  // views of the link and packet queue arrays
-  link_t link_copy_q[BUF_FLITS];
-  logic [BUF_FLITS-1:0] link_written_q;
-  logic [REF_W-1:0] pq_head_copy_q[NUM_FLOWS];
-  logic [NUM_FLOWS-1:0] pq_head_written_q;
-  addr_t pq_tail_copy_q[NUM_FLOWS];
-  logic [NUM_FLOWS-1:0] pq_tail_written_q;
-  logic [REF_W-1:0] pq_link_copy_q[BUF_FLITS];
-  logic [BUF_FLITS-1:0] pq_link_written_q;
-
-  // packets in the packet queues, by head address
-  logic [BUF_FLITS-1:0] queued_q;
-  logic [BUF_FLITS-1:0] queued_d;
-  flow_t queue_flow_q[BUF_FLITS];
-  queue_index_t queue_index_q[BUF_FLITS];
-  logic [NUM_FLOWS-1:0] pop_of_flow;
-
-  // positions of the flits waiting in ingress stage 1
-  len_t intake_position;
-  len_t slot_position_q;
-  len_t skid_position_q;
-
-  // totals
-  sum_t stored_total;
-  sum_t uncounted_total;
-  sum_t counted_total;
-  count_t queued_of_flow[NUM_FLOWS];
-  logic [BUF_FLITS-1:0] predecessors_many;
-  logic [BUF_FLITS-1:0] predecessor_seen;
-
-  // invariant violations, one bit per address or flow
   logic [BUF_FLITS-1:0] flit_error;
-  logic [BUF_FLITS-1:0] link_error;
   logic [BUF_FLITS-1:0] open_flit_error;
+  logic [BUF_FLITS-1:0] link_error;
   logic [BUF_FLITS-1:0] queued_error;
   logic [NUM_FLOWS-1:0] queue_error;
   logic [NUM_LISTS-1:0] list_head_error;
   logic [NUM_BANKS-1:0] bitmap_error;
+  logic balance_ok;
+  logic free_total_ok;
+  logic open_total_ok;
+  logic queued_total_ok;
+  logic read_total_ok;
+  logic follow_read_ok;
+  logic drain_read_ok;
+  logic [PQ_LOOKUPS-1:0] head_read_ok;
+  logic pending_read_ok;
+  logic buffer_open_ok;
+  logic service_open_ok;
+  logic open_head_ok;
+  logic open_last_ok;
+  logic open_end_ok;
+  logic intake_state_ok;
+  logic ready_room_ok;
+  logic intake_room_ok;
+  logic slot_ok;
+  logic slot_body_ok;
+  logic slot_stomp_ok;
+  logic slot_head_ok;
+  logic skid_ok;
+  logic skid_body_ok;
+  logic skid_head_ok;
+  logic skid_stomp_ok;
+  logic skid_order_ok;
+  logic intake_open_ok;
+  logic intake_closed_ok;
+  logic arrival_ok;
+  logic pq_pending_ok;
+  logic engine_idle_ok;
+  logic engine_ready_ok;
+  logic engine_wait_ok;
+  logic engine_s4_ok;
+  logic engine_read_ok;
+  logic drain_idle_ok;
+  logic drain_active_ok;
+  logic drain_pending_ok;
+  logic drain_report_ok;
+  logic drain_free_ok;
 
-  always_comb begin
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      stored[addr] = !free_map_q[addr/BANK_DEPTH][addr%BANK_DEPTH];
-    end
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      pop_of_flow[flow] = pop_valid_s2 && pop_flow_s2 == flow_t'(flow);
-    end
-  end
+  assign pq_head_write_en = '0;
+  assign pq_head_write_flow = '0;
+  assign pq_head_write_data = '0;
+  assign pq_tail_write_en = 1'b0;
+  assign pq_link_write_en = 1'b0;
+  assign pq_link_write_addr = '0;
+  assign pq_lookup_flow = '0;
+  assign pq_stored_head = '0;
+  assign pq_pending_next = '0;
+  assign pq_pending_tail = '0;
+  assign follow_addr = '0;
+  assign follow_next = '0;
+  assign follow_is_last = 1'b0;
+  assign drain_link_addr = '0;
+  assign drain_link_next = '0;
 
-  // flit positions, end marks, packet-in and abort state
-  assign write_position = write_head_s1 ? '0 : position_q[link_open_last_q] + 1'b1;
-
-  always_comb begin
-    uncounted_d = uncounted_q;
-    aborted_d = aborted_q;
-    if (write_valid_s1) begin
-      uncounted_d[write_addr_s1] = 1'b1;
-      aborted_d[write_addr_s1] = 1'b0;
-    end
-    if (abort_valid) begin
-      aborted_d = aborted_d | uncounted_d;
-    end
-    if (pkt_in_valid_s1) begin
-      uncounted_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uncounted_q <= '0;
-      aborted_q <= '0;
-      last_q <= '0;
-      tail_q <= '0;
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        position_q[addr] <= '0;
-      end
-    end else begin
-      uncounted_q <= uncounted_d;
-      aborted_q <= aborted_d;
-      if (write_valid_s1) begin
-        position_q[write_addr_s1] <= write_position;
-        last_q[write_addr_s1] <= write_tail_s1 || write_poison_s1;
-        tail_q[write_addr_s1] <= write_tail_s1;
-      end
-    end
-  end
-
-  // array views
-  assign link_written_q = '1;
-  assign pq_head_written_q = '1;
-  assign pq_tail_written_q = '1;
-  assign pq_link_written_q = '1;
-
-  always_comb begin
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      link_copy_q[addr] = link_entry[addr];
-      pq_link_copy_q[addr] = pq_link[addr];
-    end
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      pq_head_copy_q[flow] = pq_head[flow];
-      pq_tail_copy_q[flow] = pq_tail[flow];
-    end
-  end
-
-  // queue membership, index 0 is the next packet popped
-  always_comb begin
-    queued_d = queued_q;
-    if (append_valid_s2) begin
-      queued_d[append_s2.head_addr] = 1'b1;
-    end
-    if (pop_valid_s2) begin
-      queued_d[grant_s2.head_addr] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queued_q <= '0;
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        queue_flow_q[addr]  <= '0;
-        queue_index_q[addr] <= '0;
-      end
-    end else begin
-      queued_q <= queued_d;
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        if (pop_of_flow[queue_flow_q[addr]]) begin
-          queue_index_q[addr] <= queue_index_q[addr] - 1'b1;
-        end
-      end
-      if (append_valid_s2) begin
-        queue_flow_q[append_s2.head_addr] <= append_s2.flow;
-        queue_index_q[append_s2.head_addr] <= queue_index_t'(packets_q[append_s2.flow]) -
-            queue_index_t'(pop_of_flow[append_s2.flow]);
-      end
-    end
-  end
-
-  // ingress stage 1 positions
-  assign intake_position = xbar_head ? '0 : intake_len_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_position_q <= '0;
-      skid_position_q <= '0;
-    end else begin
-      if (slot_load) begin
-        slot_position_q <= skid_busy_now ? skid_position_q : intake_position;
-      end
-      if (skid_load) begin
-        skid_position_q <= intake_position;
-      end
-    end
-  end
-
-  // totals
-  // Counts are summed as balanced trees, because the solvers proved a chain of 16 adders far
-  // more slowly in the induction step.
-  function automatic sum_t count_ones(logic [BUF_FLITS-1:0] bits);
-    sum_t partial[BUF_FLITS];
-    for (int index = 0; index < BUF_FLITS; index++) begin
-      partial[index] = sum_t'(bits[index]);
-    end
-    for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        partial[index] = partial[2*index] + partial[2*index+1];
-      end
-    end
-    return partial[0];
-  endfunction
-
-  always_comb begin
-    stored_total = count_ones(stored);
-    uncounted_total = count_ones(stored & uncounted_q);
-    counted_total = stored_total - uncounted_total;
-  end
-
-  // a stored flit has at most one stored predecessor, found by a tree of seen and seen twice
-  always_comb begin
-    logic [BUF_FLITS-1:0] seen;
-    logic [BUF_FLITS-1:0] many;
-    for (int target = 0; target < BUF_FLITS; target++) begin
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        seen[addr] = stored[addr] && next_valid_q[addr] &&
-            link_copy_q[addr].addr == addr_t'(target);
-        many[addr] = 1'b0;
-      end
-      for (int width = BUF_FLITS / 2; width >= 1; width = width / 2) begin
-        for (int index = 0; index < width; index++) begin
-          many[index] = many[2*index] || many[2*index+1] || (seen[2*index] && seen[2*index+1]);
-          seen[index] = seen[2*index] || seen[2*index+1];
-        end
-      end
-      predecessor_seen[target] = seen[0];
-      predecessors_many[target] = many[0];
-    end
-  end
-
-  // stored flits
-  always_comb begin
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      flit_error[addr] = 1'b0;
-      open_flit_error[addr] = 1'b0;
-      if (stored[addr]) begin
-        flit_error[addr] = position_q[addr] > LastPos ||
-            (!tail_q[addr] && position_q[addr] >= LastPos) ||
-            (tail_q[addr] && next_valid_q[addr]) ||
-            (!last_q[addr] && !next_valid_q[addr] && !aborted_q[addr] &&
-             !(uncounted_q[addr] && buffer_open_q && link_open_last_q == addr_t'(addr)));
-        open_flit_error[addr] = uncounted_q[addr] &&
-            (aborted_q[addr] || !buffer_open_q ||
-             (position_q[addr] == '0 &&
-              (open_head_q != addr_t'(addr) ||
-               (service_open_q && !(engine_ready_q && engine_addr_q == addr_t'(addr) &&
-                                    engine_count_q == '0)))));
-      end
-    end
-  end
-
-  // stored links, read through the copy
-  always_comb begin
-    addr_t next;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      next = link_copy_q[addr].addr;
-      link_error[addr] = 1'b0;
-      if (stored[addr] && next_valid_q[addr]) begin
-        link_error[addr] = !link_written_q[addr] || !stored[next] ||
-            position_q[next] != position_q[addr] + 1'b1 ||
-            uncounted_q[next] != uncounted_q[addr] ||
-            aborted_q[next] != aborted_q[addr] ||
-            link_copy_q[addr].last != last_q[next] ||
-            predecessors_many[next] || queued_q[next] ||
-            (arrival_valid_s2 && arrival_s2.head_addr == next) ||
-            (engine_active_q && engine_ready_q && engine_addr_q == next) ||
-            (drain_active_q && drain_addr_q == next) ||
-            (drain_pending_q && drain_pending_addr_q == next);
-      end
-    end
-  end
-
-  // queued packets
-  always_comb begin
-    logic [BUF_FLITS-1:0] of_flow;
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        of_flow[addr] = queued_q[addr] && queue_flow_q[addr] == flow_t'(flow);
-      end
-      queued_of_flow[flow] = count_t'(count_ones(of_flow));
-    end
-  end
-
-  always_comb begin
-    addr_t next;
-    for (int addr = 0; addr < BUF_FLITS; addr++) begin
-      next = addr_t'(pq_link_copy_q[addr] >> 1);
-      queued_error[addr] = 1'b0;
-      if (queued_q[addr]) begin
-        queued_error[addr] = !stored[addr] || position_q[addr] != '0 || aborted_q[addr] ||
-            count_t'(queue_index_q[addr]) >= packets_q[queue_flow_q[addr]] ||
-            (engine_active_q && engine_ready_q && engine_addr_q == addr_t'(addr)) ||
-            (drain_active_q && drain_addr_q == addr_t'(addr)) ||
-            (drain_pending_q && drain_pending_addr_q == addr_t'(addr));
-        if (count_t'(queue_index_q[addr]) + 1'b1 < packets_q[queue_flow_q[addr]]) begin
-          queued_error[addr] = queued_error[addr] || !pq_link_written_q[addr] ||
-              !queued_q[next] || queue_flow_q[next] != queue_flow_q[addr] ||
-              queue_index_q[next] != queue_index_q[addr] + 1'b1 ||
-              pq_link_copy_q[addr][0] != last_q[next];
-        end
-      end
-    end
-  end
-
-  // per-flow queue state
-  always_comb begin
-    logic pending;
-    logic cleared;
-    logic one_now;
-    logic empty_now;
-    logic [REF_W-1:0] head;
-    addr_t head_addr;
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      pending = pq_pending_valid_q && pq_pending_flow_q == flow_t'(flow);
-      cleared = pq_clear_valid_q && pq_clear_flow_q == flow_t'(flow);
-      empty_now = pq_empty_q[flow] || cleared;
-      head = pending ? pq_link_copy_q[pq_pending_addr_q] : pq_head_copy_q[flow];
-      head_addr = addr_t'(head >> 1);
-      one_now = pending ? (head_addr == pq_tail_copy_q[flow]) : pq_one_q[flow] && !cleared;
-      queue_error[flow] = empty_now != (packets_q[flow] == '0) ||
-          queued_of_flow[flow] != packets_q[flow] || (pending && packets_q[flow] == '0);
-      if (packets_q[flow] != '0) begin
-        queue_error[flow] = queue_error[flow] || one_now != (packets_q[flow] == count_t'(1)) ||
-            !(pending ? pq_link_written_q[pq_pending_addr_q] : pq_head_written_q[flow]) ||
-            !pq_tail_written_q[flow] ||
-            !queued_q[head_addr] || queue_flow_q[head_addr] != flow_t'(flow) ||
-            queue_index_q[head_addr] != '0 || head[0] != last_q[head_addr] ||
-            !queued_q[pq_tail_copy_q[flow]] ||
-            queue_flow_q[pq_tail_copy_q[flow]] != flow_t'(flow) ||
-            count_t'(queue_index_q[pq_tail_copy_q[flow]]) != packets_q[flow] - 1'b1;
-      end
-    end
-  end
-
-  // queue state kept for each list head, the deferred head is looked up instead
-  always_comb begin
-    flow_t flow;
-    queue_head_t queue;
-    for (int list = 0; list < NUM_LISTS; list++) begin
-      flow = list_head_q[list];
-      queue = list_head_queue_q[list];
-      list_head_error[list] = 1'b0;
-      if (list_occupied_q[list] && !(list_deferred_q && list_deferred_list_q == list_t'(list))) begin
-        list_head_error[list] = queue.empty != (packets_q[flow] == '0) ||
-            queue.one != (packets_q[flow] == count_t'(1)) ||
-            (packets_q[flow] != '0 &&
-             (!queued_q[queue.head_addr] || queue_flow_q[queue.head_addr] != flow ||
-              queue_index_q[queue.head_addr] != '0 || queue.single != last_q[queue.head_addr]));
-      end
-    end
-  end
-
-  // free bitmap
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bitmap_error[bank] = first_valid_q[bank] != (free_map_q[bank] != '0) ||
-          (first_valid_q[bank] && !free_map_q[bank][first_q[bank]]);
-    end
-  end
+  ro_accounting_state #(
+      .REF_W       (REF_W),
+      .ARRAY_COPIES(1'b0)
+  ) u_state (.*);
 
   // guard totals against the stored flits
   always_comb begin
     if (rst_n) begin
       a_acct_free_total :
-      assert (sum_t'(free_count) + stored_total == sum_t'(BUF_FLITS));
+      assert (free_total_ok);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       a_acct_open_total :
-      assert (sum_t'(open_count) ==
-              uncounted_total + (service_open_q ? sum_t'(engine_count_q) : '0));
+      assert (open_total_ok);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       a_acct_queued_total :
-      assert (sum_t'(queued_count) == counted_total + sum_t'(drain_unreported_q) +
-              (service_open_q ? '0 : sum_t'(engine_count_q)));
+      assert (queued_total_ok);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       a_acct_read_total :
-      assert (sum_t'(read_count) == sum_t'(engine_count_q) + sum_t'(drain_unreported_q));
+      assert (read_total_ok);
     end
   end
 
@@ -537,7 +276,8 @@ module ro_formal_buffer
   // the other harnesses count the same packets
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      if (rst_n) begin
+      if (rst_n && WHOLE_DESIGN) begin
+        assert (lists_packets_q[flow] == packets_q[flow]);
         assert (contract_packets_q[flow] == packets_q[flow]);
       end
     end
@@ -547,39 +287,35 @@ module ro_formal_buffer
   always_comb begin
     if (rst_n) begin
       a_acct_buffer_open :
-      assert (buffer_open_q == (open_count != '0));
+      assert (buffer_open_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && service_open_q) begin
+    if (rst_n) begin
       a_acct_service_open :
-      assert (buffer_open_q && engine_active_q);
+      assert (service_open_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (buffer_open_q && !service_open_q)) begin
+    if (rst_n) begin
       a_acct_open_head :
-      assert (stored[open_head_q] && uncounted_q[open_head_q] &&
-              position_q[open_head_q] == '0);
+      assert (open_head_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && buffer_open_q) begin
+    if (rst_n) begin
       a_acct_open_last :
-      assert (link_open_q && uncounted_q[link_open_last_q] && !tail_q[link_open_last_q] &&
-              position_q[link_open_last_q] < LastPos &&
-              sum_t'(open_count) == sum_t'(position_q[link_open_last_q]) + 1'b1);
+      assert (open_last_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (link_open_q && uncounted_q[link_open_last_q])) begin
+    if (rst_n) begin
       a_acct_open_end :
-      assert (buffer_open_q &&
-              !(stored[link_open_last_q] && next_valid_q[link_open_last_q]));
+      assert (open_end_ok);
     end
   end
 
@@ -587,220 +323,185 @@ module ro_formal_buffer
   always_comb begin
     if (rst_n) begin
       a_acct_intake_state :
-      assert (intake_state_q != IntakeUnused);
+      assert (intake_state_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && xbar_ready) begin
+    if (rst_n) begin
       a_acct_ready_room :
-      assert (2'(flit_valid_s1) + 2'(flit_stomp_s1) + 2'(skid_valid_s1) +
-              2'(skid_stomp_s1) <= 2'd1);
+      assert (ready_room_ok);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       a_acct_intake_room :
-      assert (sum_t'(free_count) >= sum_t'(flit_valid_s1) + sum_t'(flit_stomp_s1) +
-              sum_t'(skid_valid_s1) + sum_t'(skid_stomp_s1) +
-              (intake_state_q == IntakeOpen ? sum_t'(MAX_PKT_LEN) - sum_t'(intake_len_q) : '0));
+      assert (intake_room_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && flit_valid_s1) begin
+    if (rst_n) begin
       a_acct_slot :
-      assert (flit_head_s1 == (slot_position_q == '0) && slot_position_q <= LastPos &&
-              (flit_tail_s1 || slot_position_q < LastPos));
+      assert (slot_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (flit_valid_s1 && !flit_head_s1)) begin
+    if (rst_n) begin
       a_acct_slot_body :
-      assert (!flit_stomp_s1 && buffer_open_q &&
-              position_q[link_open_last_q] < slot_position_q);
+      assert (slot_body_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && flit_stomp_s1) begin
+    if (rst_n) begin
       a_acct_slot_stomp :
-      assert (buffer_open_q && (!flit_valid_s1 || flit_head_s1) &&
-              (!flit_valid_s1 || (!skid_valid_s1 && !skid_stomp_s1)));
+      assert (slot_stomp_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (flit_valid_s1 && flit_head_s1 && !flit_stomp_s1)) begin
+    if (rst_n) begin
       a_acct_slot_head :
-      assert (!buffer_open_q);
+      assert (slot_head_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && skid_valid_s1) begin
+    if (rst_n) begin
       a_acct_skid :
-      assert (skid_head_s1 == (skid_position_q == '0) && skid_position_q <= LastPos &&
-              (skid_tail_s1 || skid_position_q < LastPos));
+      assert (skid_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (skid_valid_s1 && !skid_head_s1)) begin
+    if (rst_n) begin
       a_acct_skid_body :
-      assert (!skid_stomp_s1 && flit_valid_s1 && !flit_tail_s1 &&
-              slot_position_q < skid_position_q);
+      assert (skid_body_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (skid_valid_s1 && skid_head_s1 && !skid_stomp_s1 && flit_valid_s1)) begin
+    if (rst_n) begin
       a_acct_skid_head :
-      assert (flit_tail_s1);
+      assert (skid_head_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && skid_stomp_s1) begin
+    if (rst_n) begin
       a_acct_skid_stomp :
-      assert (flit_valid_s1 && !flit_tail_s1 && !flit_stomp_s1);
+      assert (skid_stomp_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (skid_valid_s1 || skid_stomp_s1)) begin
+    if (rst_n) begin
       a_acct_skid_order :
-      assert (flit_valid_s1 || flit_stomp_s1);
+      assert (skid_order_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (intake_state_q == IntakeOpen)) begin
+    if (rst_n) begin
       a_acct_intake_open :
-      assert (intake_len_q <= LastPos && intake_len_q != '0 &&
-              (skid_valid_s1 ? !skid_tail_s1 && skid_position_q < intake_len_q :
-              flit_valid_s1 ? !flit_tail_s1 && slot_position_q < intake_len_q &&
-              !skid_stomp_s1 :
-              !flit_stomp_s1 && !skid_stomp_s1 && buffer_open_q &&
-              position_q[link_open_last_q] < intake_len_q));
+      assert (intake_open_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (intake_state_q != IntakeOpen)) begin
+    if (rst_n) begin
       a_acct_intake_closed :
-      assert ((skid_valid_s1 ? skid_tail_s1 :
-              flit_valid_s1 && !skid_stomp_s1 ? flit_tail_s1 :
-              flit_stomp_s1 || skid_stomp_s1 || !buffer_open_q));
+      assert (intake_closed_ok);
     end
   end
 
   // arrival register
   always_comb begin
-    if (rst_n && arrival_valid_s2) begin
+    if (rst_n) begin
       a_acct_arrival :
-      assert (stored[arrival_s2.head_addr] && position_q[arrival_s2.head_addr] == '0 &&
-              arrival_s2.single == last_q[arrival_s2.head_addr] &&
-              !aborted_q[arrival_s2.head_addr] && !queued_q[arrival_s2.head_addr] &&
-              !(engine_active_q && engine_ready_q && engine_addr_q == arrival_s2.head_addr) &&
-              !(drain_active_q && drain_addr_q == arrival_s2.head_addr) &&
-              !(drain_pending_q && drain_pending_addr_q == arrival_s2.head_addr));
+      assert (arrival_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && pq_pending_valid_q) begin
+    if (rst_n) begin
       a_acct_pq_pending :
-      assert (!queued_q[pq_pending_addr_q] &&
-              !(pq_clear_valid_q && pq_clear_flow_q == pq_pending_flow_q));
+      assert (pq_pending_ok);
     end
   end
 
   // read engine
   always_comb begin
-    if (rst_n && !engine_active_q) begin
+    if (rst_n) begin
       a_acct_engine_idle :
-      assert (engine_count_q == '0 && !engine_ready_q &&
-              !engine_ecc_stop_q);
+      assert (engine_idle_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (engine_active_q && engine_ready_q)) begin
+    if (rst_n) begin
       a_acct_engine_ready :
-      assert (stored[engine_addr_q] && position_q[engine_addr_q] == engine_count_q &&
-              engine_last_q == last_q[engine_addr_q] &&
-              uncounted_q[engine_addr_q] == service_open_q && !aborted_q[engine_addr_q] &&
-              !(drain_active_q && drain_addr_q == engine_addr_q) &&
-              !(drain_pending_q && drain_pending_addr_q == engine_addr_q));
+      assert (engine_ready_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (engine_active_q && !engine_ready_q)) begin
+    if (rst_n) begin
       a_acct_engine_wait :
-      assert (!stored[engine_addr_q] && !next_valid_q[engine_addr_q] && service_open_q &&
-              link_open_q && link_open_last_q == engine_addr_q &&
-              position_q[engine_addr_q] + 1'b1 == engine_count_q &&
-              !last_q[engine_addr_q]);
+      assert (engine_wait_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && (read_valid_s4 && !read_last_s4 && !read_added_s4)) begin
+    if (rst_n) begin
       a_acct_engine_s4 :
-      assert (engine_active_q && !drain_pending_q && engine_count_q != '0);
+      assert (engine_s4_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && ram_read_s3) begin
+    if (rst_n) begin
       a_acct_engine_read :
-      assert (engine_active_q && engine_ready_q && read_addr_s3 == engine_addr_q);
+      assert (engine_read_ok);
     end
   end
 
   // drain engine
   always_comb begin
-    if (rst_n && !drain_active_q) begin
+    if (rst_n) begin
       a_acct_drain_idle :
-      assert (drain_count_q == '0 && !drain_pending_q);
+      assert (drain_idle_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && drain_active_q) begin
+    if (rst_n) begin
       a_acct_drain_active :
-      assert (stored[drain_addr_q] && !uncounted_q[drain_addr_q] &&
-              drain_count_q <= position_q[drain_addr_q]);
+      assert (drain_active_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && drain_pending_q) begin
+    if (rst_n) begin
       a_acct_drain_pending :
-      assert (stored[drain_pending_addr_q] && !uncounted_q[drain_pending_addr_q] &&
-              drain_pending_addr_q != drain_addr_q && !engine_ecc_stop_q);
+      assert (drain_pending_ok);
     end
   end
 
   always_comb begin
     if (rst_n) begin
       a_acct_drain_report :
-      assert (sum_t'(drain_unreported_q) ==
-              (drain_active_q ? sum_t'(drain_count_q) : '0) +
-              (drain_end_valid_q ? sum_t'(drain_end_len_q) : '0) &&
-              (!drain_end_valid_q ||
-              (drain_end_len_q != '0 && drain_end_len_q <= len_t'(MAX_PKT_LEN))));
+      assert (drain_report_ok);
     end
   end
 
   always_comb begin
-    if (rst_n && drain_free_valid) begin
+    if (rst_n) begin
       a_acct_drain_free :
-      assert (drain_active_q && drain_free_addr == drain_addr_q);
+      assert (drain_free_ok);
     end
   end
 
@@ -859,7 +560,7 @@ bind ro_tm ro_formal_buffer u_formal_buffer (
     .pq_head             (u_fbuf.u_pq.u_head.g_slice[0].entries),
     .pq_tail             (u_fbuf.u_pq.u_tail.g_slice[0].entries),
     .pq_link             (u_fbuf.u_pq.u_pkt_link.g_slice[0].entries),
-    .packets_q           (u_formal_lists.packets_q),
+    .lists_packets_q     (u_formal_lists.packets_q),
     .contract_packets_q  (u_formal_contract.packets_q),
     .list_occupied_q     (u_alist.occupied_q),
     .list_head_q         (u_alist.head_q),

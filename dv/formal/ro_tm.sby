@@ -38,7 +38,7 @@ secded: abc pdr
 credit: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_LISTS --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_credit.sv ro_formal_faults.sv
 lists: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_TABLES --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_lists.sv
 accounting: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_accounting.sv
-accounting_induction: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_NO_ROUNDS --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_lists.sv ro_formal_accounting.sv ro_formal_buffer.sv
+accounting_induction: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_NO_ROUNDS --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_lists.sv ro_formal_accounting.sv ro_accounting_state.sv ro_formal_buffer.sv
 top: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_credit.sv ro_formal_lists.sv
 replay: read_slang -DRO_PROOF_SIZE --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
 replay_copy: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_REPLAY_COPY --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
@@ -71,6 +71,7 @@ accounting_induction: ro_formal_env.sv
 accounting_induction: ro_formal_contract.sv
 accounting_induction: ro_formal_lists.sv
 accounting_induction: ro_formal_accounting.sv
+accounting_induction: ro_accounting_state.sv ../checkers/ro_accounting_state.sv
 accounting_induction: ro_formal_buffer.sv
 top: ro_formal_top.sv
 top: ro_formal_env.sv
