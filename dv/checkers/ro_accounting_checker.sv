@@ -73,6 +73,19 @@ module ro_accounting_checker
     input logic   [PQ_LOOKUPS-1:0][REF_W-1:0]     pq_stored_head,
     input logic   [REF_W-1:0]                     pq_pending_next,
     input addr_t                                  pq_pending_tail,
+    // scheduler side of the packet queues
+    input logic                                   need_s2,
+    input queue_head_t                            dequeue_head_s2,
+    input logic                                   dequeue_appended_s2,
+    input flow_t                                  deferred_flow_s2,
+    input queue_head_t                            deferred_head_s2,
+    input logic                                   activate_valid_s2,
+    input flow_t                                  activate_flow_s2,
+    input queue_head_t                            activate_head_s2,
+    input logic                                   requeue_valid_s2,
+    input flow_t                                  requeue_flow_s2,
+    input queue_head_t                            requeue_head_s2,
+    input flow_t                                  release_flow_s2,
     // list heads and the packet queue state kept for them
     input logic   [NUM_LISTS-1:0]                 list_occupied_q,
     input flow_t                                  list_head_q    [NUM_LISTS],
@@ -81,6 +94,7 @@ module ro_accounting_checker
     input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
+    input flow_t                                  engine_flow_q,
     input logic                                   engine_ready_q,
     input addr_t                                  engine_addr_q,
     input logic                                   engine_last_q,
@@ -151,6 +165,13 @@ module ro_accounting_checker
   logic intake_closed_ok;
   logic arrival_ok;
   logic pq_pending_ok;
+  logic append_ok;
+  logic pop_ok;
+  logic activate_key_ok;
+  logic requeue_key_ok;
+  logic deferred_lookup_ok;
+  logic activate_lookup_ok;
+  logic requeue_lookup_ok;
   logic engine_idle_ok;
   logic engine_ready_ok;
   logic engine_wait_ok;
@@ -310,6 +331,28 @@ module ro_accounting_checker
   a_acct_pq_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pq_pending_ok);
 
+  // scheduler and buffer at the packet queues
+  a_acct_append :
+  assert property (@(posedge clk) disable iff (!rst_n) append_ok);
+
+  a_acct_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_ok);
+
+  a_acct_activate_key :
+  assert property (@(posedge clk) disable iff (!rst_n) activate_key_ok);
+
+  a_acct_requeue_key :
+  assert property (@(posedge clk) disable iff (!rst_n) requeue_key_ok);
+
+  a_acct_deferred_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_lookup_ok);
+
+  a_acct_activate_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) activate_lookup_ok);
+
+  a_acct_requeue_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) requeue_lookup_ok);
+
   // read engine
   a_acct_engine_idle :
   assert property (@(posedge clk) disable iff (!rst_n) engine_idle_ok);
@@ -409,12 +452,25 @@ bind ro_tm ro_accounting_checker u_accounting_checker (
     .pq_stored_head      (u_fbuf.u_pq.stored_head),
     .pq_pending_next     (u_fbuf.u_pq.pending_next),
     .pq_pending_tail     (u_fbuf.u_pq.pending_tail),
+    .need_s2             (fbuf_sched_need_s2),
+    .dequeue_head_s2     (alist_fbuf_dequeue_head_s2),
+    .dequeue_appended_s2 (alist_fbuf_dequeue_appended_s2),
+    .deferred_flow_s2    (alist_fbuf_deferred_flow_s2),
+    .deferred_head_s2    (fbuf_alist_deferred_head_s2),
+    .activate_valid_s2   (ebrr_alist_activate_valid_s2),
+    .activate_flow_s2    (ebrr_alist_activate_flow_s2),
+    .activate_head_s2    (fbuf_alist_activate_head_s2),
+    .requeue_valid_s2    (ebrr_alist_requeue_valid_s2),
+    .requeue_flow_s2     (ebrr_alist_requeue_flow_s2),
+    .requeue_head_s2     (fbuf_alist_requeue_head_s2),
+    .release_flow_s2     (ebrr_flowtab_release_flow_s2),
     .list_occupied_q     (u_alist.occupied_q),
     .list_head_q         (u_alist.head_q),
     .list_head_queue_q   (u_alist.head_queue_q),
     .list_deferred_q     (u_alist.deferred_q),
     .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
+    .engine_flow_q       (u_fbuf.u_read.flow_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),
     .engine_last_q       (u_fbuf.u_read.current_last_q),

@@ -78,6 +78,19 @@ module ro_accounting_state
     input  logic   [PQ_LOOKUPS-1:0][REF_W-1:0]     pq_stored_head,
     input  logic   [REF_W-1:0]                     pq_pending_next,
     input  addr_t                                  pq_pending_tail,
+    // scheduler side of the packet queues
+    input  logic                                   need_s2,
+    input  queue_head_t                            dequeue_head_s2,
+    input  logic                                   dequeue_appended_s2,
+    input  flow_t                                  deferred_flow_s2,
+    input  queue_head_t                            deferred_head_s2,
+    input  logic                                   activate_valid_s2,
+    input  flow_t                                  activate_flow_s2,
+    input  queue_head_t                            activate_head_s2,
+    input  logic                                   requeue_valid_s2,
+    input  flow_t                                  requeue_flow_s2,
+    input  queue_head_t                            requeue_head_s2,
+    input  flow_t                                  release_flow_s2,
     // list heads and the packet queue state kept for them
     input  logic   [NUM_LISTS-1:0]                 list_occupied_q,
     input  flow_t                                  list_head_q    [NUM_LISTS],
@@ -86,6 +99,7 @@ module ro_accounting_state
     input  list_t                                  list_deferred_list_q,
     // read engine
     input  logic                                   engine_active_q,
+    input  flow_t                                  engine_flow_q,
     input  logic                                   engine_ready_q,
     input  addr_t                                  engine_addr_q,
     input  logic                                   engine_last_q,
@@ -155,6 +169,13 @@ module ro_accounting_state
     output logic                                   intake_closed_ok,
     output logic                                   arrival_ok,
     output logic                                   pq_pending_ok,
+    output logic                                   append_ok,
+    output logic                                   pop_ok,
+    output logic                                   activate_key_ok,
+    output logic                                   requeue_key_ok,
+    output logic                                   deferred_lookup_ok,
+    output logic                                   activate_lookup_ok,
+    output logic                                   requeue_lookup_ok,
     output logic                                   engine_idle_ok,
     output logic                                   engine_ready_ok,
     output logic                                   engine_wait_ok,
@@ -678,6 +699,34 @@ module ro_accounting_state
   assign pq_pending_ok = !pq_pending_valid_q ||
       (!queued_q[pq_pending_addr_q] &&
        !(pq_clear_valid_q && pq_clear_flow_q == pq_pending_flow_q));
+
+  // Scheduler and buffer meet at the packet queues. The scheduler appends every arrival and
+  // pops with the queue state that it kept, and the buffer looks up the state for the flows it
+  // is keyed with. An empty queue forwards this cycle's append.
+  function automatic logic queue_matches(queue_head_t seen, queue_head_t expected);
+    return seen.empty == expected.empty && seen.head_addr == expected.head_addr &&
+        seen.single == expected.single && (seen.empty || seen.one == expected.one);
+  endfunction
+
+  assign append_ok = append_valid_s2 == arrival_valid_s2 &&
+      (!arrival_valid_s2 || (append_s2.flow == arrival_s2.flow &&
+                             append_s2.head_addr == arrival_s2.head_addr &&
+                             append_s2.single == arrival_s2.single));
+  assign pop_ok = !pop_valid_s2 ||
+      (need_s2 && packets_q[pop_flow_s2] + count_t'(append_of_flow[pop_flow_s2]) != '0 &&
+       queue_matches(dequeue_head_s2, queue_state[pop_flow_s2]) &&
+       dequeue_appended_s2 == append_of_flow[pop_flow_s2]);
+  assign activate_key_ok = !(activate_valid_s2 && activate_flow_s2 != release_flow_s2) ||
+      (append_of_flow[activate_flow_s2] && packets_q[activate_flow_s2] == '0);
+  assign requeue_key_ok = !requeue_valid_s2 || requeue_flow_s2 == release_flow_s2 ||
+      (engine_active_q && requeue_flow_s2 == engine_flow_q);
+  assign deferred_lookup_ok = queue_matches(deferred_head_s2, queue_state[deferred_flow_s2]);
+  assign activate_lookup_ok = activate_flow_s2 != release_flow_s2 ||
+      queue_matches(activate_head_s2, queue_state[release_flow_s2]);
+  assign requeue_lookup_ok =
+      !(requeue_flow_s2 == release_flow_s2 ||
+        (engine_active_q && requeue_flow_s2 == engine_flow_q)) ||
+      queue_matches(requeue_head_s2, queue_state[requeue_flow_s2]);
 
   // read engine
   assign engine_idle_ok = engine_active_q ||

@@ -65,6 +65,19 @@ module ro_formal_buffer
     input logic   [REF_W-1:0]                     pq_link        [BUF_FLITS],
     input count_t                                 lists_packets_q[NUM_FLOWS],
     input count_t                                 contract_packets_q[NUM_FLOWS],
+    // scheduler side of the packet queues
+    input logic                                   need_s2,
+    input queue_head_t                            dequeue_head_s2,
+    input logic                                   dequeue_appended_s2,
+    input flow_t                                  deferred_flow_s2,
+    input queue_head_t                            deferred_head_s2,
+    input logic                                   activate_valid_s2,
+    input flow_t                                  activate_flow_s2,
+    input queue_head_t                            activate_head_s2,
+    input logic                                   requeue_valid_s2,
+    input flow_t                                  requeue_flow_s2,
+    input queue_head_t                            requeue_head_s2,
+    input flow_t                                  release_flow_s2,
     // list heads and the packet queue state kept for them
     input logic   [NUM_LISTS-1:0]                 list_occupied_q,
     input flow_t                                  list_head_q    [NUM_LISTS],
@@ -73,6 +86,7 @@ module ro_formal_buffer
     input list_t                                  list_deferred_list_q,
     // read engine
     input logic                                   engine_active_q,
+    input flow_t                                  engine_flow_q,
     input logic                                   engine_ready_q,
     input addr_t                                  engine_addr_q,
     input logic                                   engine_last_q,
@@ -97,9 +111,9 @@ module ro_formal_buffer
     input count_t                                 drain_unreported_q,
     input logic                                   drain_free_valid,
     input addr_t                                  drain_free_addr,
-    // shadow state for the assumptions of the buffer harness
+    // shadow state and the scheduler's side for the buffer harness
     output count_t                                packets_q      [NUM_FLOWS],
-    output queue_head_t                           queue_state    [NUM_FLOWS]
+    output logic                                  pop_ok
 );
 
   // the proof reads the arrays, so it needs no write ports or read checks
@@ -156,6 +170,13 @@ module ro_formal_buffer
   logic intake_closed_ok;
   logic arrival_ok;
   logic pq_pending_ok;
+  queue_head_t queue_state[NUM_FLOWS];
+  logic append_ok;
+  logic activate_key_ok;
+  logic requeue_key_ok;
+  logic deferred_lookup_ok;
+  logic activate_lookup_ok;
+  logic requeue_lookup_ok;
   logic engine_idle_ok;
   logic engine_ready_ok;
   logic engine_wait_ok;
@@ -433,6 +454,57 @@ module ro_formal_buffer
     end
   end
 
+  // Scheduler and buffer at the packet queues. The buffer harness assumes the scheduler's side
+  // (append, pop and the keys) and proves the lookups.
+  always_comb begin
+    if (rst_n && WHOLE_DESIGN) begin
+      a_acct_append :
+      assert (append_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && WHOLE_DESIGN) begin
+      a_acct_pop :
+      assert (pop_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && WHOLE_DESIGN) begin
+      a_acct_activate_key :
+      assert (activate_key_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && WHOLE_DESIGN) begin
+      a_acct_requeue_key :
+      assert (requeue_key_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_acct_deferred_lookup :
+      assert (deferred_lookup_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_acct_activate_lookup :
+      assert (activate_lookup_ok);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_acct_requeue_lookup :
+      assert (requeue_lookup_ok);
+    end
+  end
+
   // read engine
   always_comb begin
     if (rst_n) begin
@@ -562,12 +634,25 @@ bind ro_tm ro_formal_buffer u_formal_buffer (
     .pq_link             (u_fbuf.u_pq.u_pkt_link.g_slice[0].entries),
     .lists_packets_q     (u_formal_lists.packets_q),
     .contract_packets_q  (u_formal_contract.packets_q),
+    .need_s2             (fbuf_sched_need_s2),
+    .dequeue_head_s2     (alist_fbuf_dequeue_head_s2),
+    .dequeue_appended_s2 (alist_fbuf_dequeue_appended_s2),
+    .deferred_flow_s2    (alist_fbuf_deferred_flow_s2),
+    .deferred_head_s2    (fbuf_alist_deferred_head_s2),
+    .activate_valid_s2   (ebrr_alist_activate_valid_s2),
+    .activate_flow_s2    (ebrr_alist_activate_flow_s2),
+    .activate_head_s2    (fbuf_alist_activate_head_s2),
+    .requeue_valid_s2    (ebrr_alist_requeue_valid_s2),
+    .requeue_flow_s2     (ebrr_alist_requeue_flow_s2),
+    .requeue_head_s2     (fbuf_alist_requeue_head_s2),
+    .release_flow_s2     (ebrr_flowtab_release_flow_s2),
     .list_occupied_q     (u_alist.occupied_q),
     .list_head_q         (u_alist.head_q),
     .list_head_queue_q   (u_alist.head_queue_q),
     .list_deferred_q     (u_alist.deferred_q),
     .list_deferred_list_q(u_alist.deferred_list_q),
     .engine_active_q     (u_fbuf.u_read.active_q),
+    .engine_flow_q       (u_fbuf.u_read.flow_q),
     .engine_ready_q      (u_fbuf.u_read.ready_q),
     .engine_addr_q       (u_fbuf.u_read.current_addr_q),
     .engine_last_q       (u_fbuf.u_read.current_last_q),
