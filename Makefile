@@ -53,7 +53,7 @@ coverage:
 	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage --order-from $(BUILD)/tests/seconds.txt
 
 # proofs at the proof size; .ci/run calls make -j4 formal
-FORMAL_TASKS := credit lists accounting top replay replay_copy secded
+FORMAL_TASKS := credit lists queues accounting top replay replay_copy secded
 # the inductive accounting proof does not close yet, so it runs only on request
 FORMAL_EXTRA_TASKS := accounting_induction
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))

@@ -30,7 +30,9 @@ module ro_formal_scheduler
     input quantum_t                 table_quantum_s3,
     input flow_t                    table_sweep_flow,
     input flow_t                    list_head_s2,
-    input logic     [NUM_LISTS-1:0] list_occupied
+    input logic     [NUM_LISTS-1:0] list_occupied,
+    input addr_t                    next_packet_addr_s2,
+    input logic                     next_packet_single_s2
 );
 
   logic rst_sync_n;
@@ -102,6 +104,16 @@ module ro_formal_scheduler
   logic ebrr_alist_requeue_first_s2;
   flow_t alist_ebrr_dequeue_flow_s2;
   logic [NUM_LISTS-1:0] alist_ebrr_occupied;
+
+  // packet queue heads that the lists keep and hand back to the buffer
+  flow_t alist_fbuf_deferred_flow_s2;
+  queue_head_t fbuf_alist_deferred_head_s2;
+  queue_head_t fbuf_alist_activate_head_s2;
+  queue_head_t fbuf_alist_requeue_head_s2;
+  queue_head_t alist_fbuf_dequeue_head_s2;
+  logic alist_fbuf_dequeue_appended_s2;
+  addr_t first_packet_q[NUM_FLOWS];
+  logic first_single_q[NUM_FLOWS];
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -213,6 +225,67 @@ module ro_formal_scheduler
     end
   end
 
+`ifdef RO_FORMAL_QUEUE_HEADS
+  // First packet of each queue. The packet behind a popped head can be any packet, because
+  // the scheduler learns it only from a lookup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        first_packet_q[flow] <= '0;
+        first_single_q[flow] <= 1'b0;
+      end
+    end else begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        if (sched_fbuf_pop_valid_s2 && sched_fbuf_pop_flow_s2 == flow_t'(flow) &&
+            packets_q[flow] > count_t'(1)) begin
+          first_packet_q[flow] <= next_packet_addr_s2;
+          first_single_q[flow] <= next_packet_single_s2;
+        end else if (sched_fbuf_append_valid_s2 && sched_fbuf_append_s2.flow == flow_t'(flow) &&
+                     ((sched_fbuf_pop_valid_s2 && sched_fbuf_pop_flow_s2 == flow_t'(flow)) ||
+                      packets_q[flow] == '0)) begin
+          first_packet_q[flow] <= sched_fbuf_append_s2.head_addr;
+          first_single_q[flow] <= sched_fbuf_append_s2.single;
+        end
+      end
+    end
+  end
+
+  // buffer lookups as the buffer harness proves them, an empty queue forwards the append
+  function automatic queue_head_t queue_of(flow_t flow);
+    queue_head_t queue;
+    queue.empty = packets_q[flow] == '0;
+    queue.one = packets_q[flow] == count_t'(1);
+    queue.head_addr = queue.empty ? sched_fbuf_append_s2.head_addr : first_packet_q[flow];
+    queue.single = queue.empty ? sched_fbuf_append_s2.single : first_single_q[flow];
+    return queue;
+  endfunction
+
+  function automatic logic queue_matches(queue_head_t seen, queue_head_t expected);
+    return seen.empty == expected.empty && seen.head_addr == expected.head_addr &&
+        seen.single == expected.single && (seen.empty || seen.one == expected.one);
+  endfunction
+
+  assign fbuf_alist_deferred_head_s2 = queue_of(alist_fbuf_deferred_flow_s2);
+  assign fbuf_alist_requeue_head_s2 = queue_of(ebrr_alist_requeue_flow_s2);
+
+  always_comb begin
+    fbuf_alist_activate_head_s2 = '{
+        head_addr: sched_fbuf_append_s2.head_addr,
+        single: sched_fbuf_append_s2.single,
+        empty: 1'b1,
+        one: 1'b0
+    };
+    if (ebrr_alist_activate_flow_s2 == ebrr_flowtab_release_flow_s2) begin
+      fbuf_alist_activate_head_s2 = queue_of(ebrr_flowtab_release_flow_s2);
+    end
+  end
+`else
+  // the list proofs do not need the queue heads
+  assign fbuf_alist_deferred_head_s2 = '0;
+  assign fbuf_alist_activate_head_s2 = '0;
+  assign fbuf_alist_requeue_head_s2 = '0;
+`endif
+
   // the scheduler pops only flows with a packet, and the engine serves the flow in service
   always_comb begin
     if (rst_n) begin
@@ -286,6 +359,73 @@ module ro_formal_scheduler
       .sched_guard_err                     (sched_guard_err),
       .sched_events                        (sched_events)
   );
+
+`ifdef RO_FORMAL_QUEUE_HEADS
+  // what the buffer harness assumes of the scheduler
+  always_comb begin
+    if (rst_n) begin
+      a_sched_append :
+      assert (sched_fbuf_append_valid_s2 == ing_sched_arrival_valid_s2 &&
+              sched_fbuf_append_s2.flow == ing_sched_arrival_s2.flow &&
+              sched_fbuf_append_s2.head_addr == ing_sched_arrival_s2.head_addr &&
+              sched_fbuf_append_s2.single == ing_sched_arrival_s2.single);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && sched_fbuf_pop_valid_s2) begin
+      a_sched_pop :
+      assert (fbuf_sched_need_s2 && packets_joined_s2 != '0 &&
+              queue_matches(alist_fbuf_dequeue_head_s2, queue_of(sched_fbuf_pop_flow_s2)) &&
+              alist_fbuf_dequeue_appended_s2 ==
+              (sched_fbuf_append_valid_s2 && sched_fbuf_append_s2.flow == sched_fbuf_pop_flow_s2));
+    end
+  end
+
+  // the lookups answer for the keys that the buffer serves
+  always_comb begin
+    if (rst_n && ebrr_alist_activate_valid_s2 &&
+        ebrr_alist_activate_flow_s2 != ebrr_flowtab_release_flow_s2) begin
+      a_sched_activate_key :
+      assert (sched_fbuf_append_valid_s2 &&
+              sched_fbuf_append_s2.flow == ebrr_alist_activate_flow_s2 &&
+              packets_q[ebrr_alist_activate_flow_s2] == '0);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && ebrr_alist_requeue_valid_s2) begin
+      a_sched_requeue_key :
+      assert (ebrr_alist_requeue_flow_s2 == ebrr_flowtab_release_flow_s2 ||
+              (engine_active_q && ebrr_alist_requeue_flow_s2 == engine_flow_q));
+    end
+  end
+
+  // queue state kept for each list head, the deferred head is looked up instead
+  logic [NUM_LISTS-1:0] list_head_error;
+
+  always_comb begin
+    flow_t flow;
+    queue_head_t kept;
+    for (int list = 0; list < NUM_LISTS; list ++) begin
+      flow = u_alist.head_q[list];
+      kept = u_alist.head_queue_q[list];
+      list_head_error[list] = u_alist.occupied_q[list] &&
+          !(u_alist.deferred_q && u_alist.deferred_list_q == list_t'(list)) &&
+          (kept.empty != (packets_q[flow] == '0) ||
+           kept.one != (packets_q[flow] == count_t'(1)) ||
+           (!kept.empty && (kept.head_addr != first_packet_q[flow] ||
+                            kept.single != first_single_q[flow])));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_sched_list_head :
+      assert (list_head_error == '0);
+    end
+  end
+`endif
 
 `ifdef RO_FORMAL_FREE_TABLES
   // the list proofs take any table contents, so the tables are left out
@@ -374,12 +514,12 @@ module ro_formal_scheduler
       .alist_ebrr_occupied           (alist_ebrr_occupied),
       .ebrr_alist_append_valid_s2    (sched_fbuf_append_valid_s2),
       .ebrr_alist_append_flow_s2     (sched_fbuf_append_s2.flow),
-      .alist_fbuf_deferred_flow_s2   (),
-      .fbuf_alist_deferred_head_s2   ('0),
-      .fbuf_alist_activate_head_s2   ('0),
-      .fbuf_alist_requeue_head_s2    ('0),
-      .alist_fbuf_dequeue_head_s2    (),
-      .alist_fbuf_dequeue_appended_s2()
+      .alist_fbuf_deferred_flow_s2   (alist_fbuf_deferred_flow_s2),
+      .fbuf_alist_deferred_head_s2   (fbuf_alist_deferred_head_s2),
+      .fbuf_alist_activate_head_s2   (fbuf_alist_activate_head_s2),
+      .fbuf_alist_requeue_head_s2    (fbuf_alist_requeue_head_s2),
+      .alist_fbuf_dequeue_head_s2    (alist_fbuf_dequeue_head_s2),
+      .alist_fbuf_dequeue_appended_s2(alist_fbuf_dequeue_appended_s2)
   );
 `endif
 

@@ -3,6 +3,7 @@ credit
 lists
 accounting
 accounting_induction
+queues
 top
 replay
 replay_copy
@@ -16,6 +17,8 @@ accounting: mode bmc
 accounting: depth 18
 accounting_induction: mode prove
 accounting_induction: depth 1
+queues: mode prove
+queues: depth 3
 top: mode bmc
 top: depth 16
 replay: mode prove
@@ -29,6 +32,7 @@ credit: abc pdr
 lists: smtbmc yices
 accounting: smtbmc bitwuzla
 accounting_induction: smtbmc yices
+queues: smtbmc yices
 top: smtbmc bitwuzla
 replay: abc pdr
 replay_copy: abc bmc3
@@ -39,6 +43,7 @@ credit: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_F
 lists: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_TABLES --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_lists.sv
 accounting: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_accounting.sv
 accounting_induction: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_NO_ROUNDS --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_lists.sv ro_formal_accounting.sv ro_accounting_state.sv ro_formal_buffer.sv
+queues: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_TARGET=ro_formal_scheduler -DRO_FORMAL_FREE_TABLES -DRO_FORMAL_QUEUE_HEADS --top ro_formal_scheduler -f rtl/ro_tm.f ro_formal_scheduler.sv ro_formal_lists.sv
 top: read_slang -DRO_PROOF_SIZE --top ro_formal_top -f rtl/ro_tm.f ro_formal_top.sv ro_formal_env.sv ro_formal_contract.sv ro_formal_credit.sv ro_formal_lists.sv
 replay: read_slang -DRO_PROOF_SIZE --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
 replay_copy: read_slang -DRO_PROOF_SIZE -DRO_FORMAL_REPLAY_COPY --top ro_formal_egress -f rtl/ro_tm.f ro_formal_egress.sv ro_formal_replay.sv
@@ -51,6 +56,8 @@ accounting_induction: prep -flatten -top ro_formal_top
 accounting_induction: cutpoint w:u_tm.u_fbuf.g_bank*.u_ram.store_rdata w:u_tm.u_ingress.parity_bad_s1
 accounting_induction: cutpoint w:u_tm.egr_fbuf_read_ok w:u_tm.guard_fbuf_stall_stomp w:u_tm.csr_cfg
 accounting_induction: cutpoint w:u_tm.flowtab_ebrr_* w:u_tm.sched_csr_quantum_read_value
+queues: prep -flatten -top ro_formal_scheduler
+queues: chformal -assert2assume a:src=*ro_formal_lists.sv*
 top: prep -top ro_formal_top
 replay: prep -top ro_formal_egress
 replay_copy: prep -top ro_formal_egress
@@ -73,6 +80,8 @@ accounting_induction: ro_formal_lists.sv
 accounting_induction: ro_formal_accounting.sv
 accounting_induction: ro_accounting_state.sv ../checkers/ro_accounting_state.sv
 accounting_induction: ro_formal_buffer.sv
+queues: ro_formal_scheduler.sv
+queues: ro_formal_lists.sv
 top: ro_formal_top.sv
 top: ro_formal_env.sv
 top: ro_formal_contract.sv
