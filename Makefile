@@ -54,8 +54,8 @@ coverage:
 
 # proofs at the proof size; .ci/run calls make -j4 formal
 FORMAL_TASKS := credit lists queues accounting top replay replay_copy secded
-# the inductive accounting proof does not close yet, so it runs only on request
-FORMAL_EXTRA_TASKS := accounting_induction
+# the inductive accounting proofs do not close yet, so they run only on request
+FORMAL_EXTRA_TASKS := accounting_induction buffer buffer_pdr
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
 FORMAL_EXTRA_TARGETS := $(addprefix formal-,$(FORMAL_EXTRA_TASKS))
 
