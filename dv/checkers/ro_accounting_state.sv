@@ -544,7 +544,8 @@ module ro_accounting_state
             (queue_index_q[addr] == '0 ? first_packet_q[queue_flow_q[addr]] != addr_t'(addr) :
              !queued_q[previous] || queue_flow_q[previous] != queue_flow_q[addr] ||
              queue_index_q[previous] + 1'b1 != queue_index_q[addr] ||
-             !pq_link_written_q[previous] || addr_t'(pq_link_copy_q[previous] >> 1) != addr_t'(addr)) ||
+             !pq_link_written_q[previous] ||
+             addr_t'(pq_link_copy_q[previous] >> 1) != addr_t'(addr)) ||
             (engine_active_q && engine_ready_q && engine_addr_q == addr_t'(addr)) ||
             (drain_active_q && drain_addr_q == addr_t'(addr)) ||
             (drain_pending_q && drain_pending_addr_q == addr_t'(addr));
