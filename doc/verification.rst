@@ -297,23 +297,32 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the proof-size design (4 flows, q = 4, L = 4, a 16-flit
-buffer). The credit bound, list membership with service within q rounds, the replay order and
-SECDED decoding are complete proofs. The buffer accounting (depth 18), the whole design's
-assertions (depth 16) and the identity of replayed copies (depth 14) are bounded. A task that
-fails, times out or ends undecided makes the target fail. ``dv/formal/README.rst`` lists every
+buffer). The credit bound, list membership with service within q rounds, the scheduler's side of
+the packet queue contract, the replay order and SECDED decoding are complete proofs. The buffer
+accounting (depth 18), the whole design's assertions (depth 16) and the identity of replayed
+copies (depth 14) are bounded. A task that fails, times out or ends undecided makes the target
+fail. ``dv/formal/README.rst`` lists every
 property with its engine, result, depth and run time.
 
 The accounting balance rests on invariants over the free bitmap and free count, the flit link
 array, the packet queues, the guard's totals, the ingress stage 1, the read engine and the drain
 engine, the queue state that the active lists keep for their head flows and the room reserved at
 intake, together with a few bits per buffer entry that the checkers keep beside the design (the
-flit's position in its packet, its end marks, whether the guard has counted it and whether its
-packet was aborted). ``ro_accounting_checker`` runs them as concurrent assertions in every
-simulation at both sizes, and they pass a bounded proof of 10 cycles at the proof size. Their
-induction (``make formal-accounting_induction``) passes the base case but does not decide the
-induction step within its time-out, so the accounting proof in ``make formal`` stays bounded.
-``dv/formal/README.rst`` gives which groups of the step were closed on their own and which
-were not.
+flit's position in its packet, its end marks, whether the guard has counted it, whether its
+packet was aborted and the flit that links to it), the first packet of each queue and the packet
+queued ahead of each head. ``ro_accounting_state`` computes them once. ``ro_accounting_checker``
+asserts them as concurrent assertions in every simulation at both sizes, and
+``ro_formal_buffer`` as immediate assertions in the proofs.
+
+The complete proof is split at the packet queues. A harness of the intake, the buffer and the
+guard, with the scheduler and the egress free, assumes the scheduler's side of the contract
+(every arrival appended, a pop only on ``need`` with the popped flow's queue state), and the
+``queues`` task proves that side on the real scheduler with the buffer's lookups modelled as the
+buffer harness states them. The ``queues`` task is complete. The buffer harness is not: its
+induction step gives no answer within 10 minutes (``make formal-buffer``), and ``abc pdr``
+proves 25 to 26 of its 50 assertions one at a time (``make formal-buffer_pdr``), so the
+accounting proof in ``make formal`` stays bounded. ``dv/formal/README.rst`` lists what closed and
+what did not.
 
 Protocol models
 ---------------
