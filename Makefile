@@ -53,9 +53,9 @@ coverage:
 	python3 scripts/coverage.py --jobs $(JOBS) --work $(BUILD)/coverage --order-from $(BUILD)/tests/seconds.txt
 
 # proofs at the proof size; .ci/run calls make -j4 formal
-FORMAL_TASKS := credit lists accounting top replay replay_copy secded
-# the inductive accounting proof does not close yet, so it runs only on request
-FORMAL_EXTRA_TASKS := accounting_induction
+FORMAL_TASKS := credit lists queues accounting top replay replay_copy secded
+# the inductive accounting proofs do not close yet, so they run only on request
+FORMAL_EXTRA_TASKS := accounting_induction buffer buffer_pdr
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_TASKS))
 FORMAL_EXTRA_TARGETS := $(addprefix formal-,$(FORMAL_EXTRA_TASKS))
 

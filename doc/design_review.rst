@@ -568,7 +568,8 @@ covers it.
        The step still does not finish within its time-out, so the proof stays bounded at depth
        18. The link and packet queue invariants are the part left undecided, and the gap is
        listed in the README.
-     - ``make formal`` (``accounting``), ``make formal-accounting_induction``
+     - ``make formal`` (``accounting``, ``queues``), ``make formal-accounting_induction``,
+       ``make formal-buffer``
    * - ``random_errors`` seed 4 failed under Verilator on the over-length count.
      - medium
      - The testbench was wrong: an over-length flit that arrives after its packet was ended early
