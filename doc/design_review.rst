@@ -566,10 +566,36 @@ covers it.
        induction step showed three gaps in them (the queue state kept for the list heads, the
        room reserved at intake and the stored state of a selected flow), which are now stated.
        The step still does not finish within its time-out, so the proof stays bounded at depth
-       18. The link and packet queue invariants are the part left undecided, and the gap is
-       listed in the README.
+       18. A third attempt split the proof at the packet queues. The scheduler's side
+       (``queues``) is proved without a depth, and the harness of the intake, the buffer and the
+       guard still gives no answer within 600 s, with the balance, the flit links and the packet
+       queues undecided. The miss is listed in the README.
      - ``make formal`` (``accounting``, ``queues``), ``make formal-accounting_induction``,
        ``make formal-buffer``
+   * - The accounting invariants were computed twice, once for simulation and once for the
+       proofs, so every change had to be made in both copies.
+     - low
+     - One module (``ro_accounting_state``) computes the shadow state and the invariants, and the
+       simulation checker and the proof harnesses each assert its results in their own form.
+     - every top-level simulation (``ro_accounting_checker``); ``make formal`` (``accounting``)
+   * - A quarantine release postponed because an activation and a requeue took both list ports in
+       its cycle was reached by no test.
+     - medium
+     - Directed test at both sizes, with a cover point and the reference model counting the
+       cycles in which a due release waits.
+     - ``release_postponed``; cover point ``c_release_postponed``
+   * - A double-bit end on flit k itself, with the other flow two or more lists ahead, was
+       reached by no test.
+     - medium
+     - Directed test at both sizes that returns credits for exactly the reads up to flit k, so
+       the packet ends at the damaged flit.
+     - ``ecc_end_far_list``; cover point ``c_ecc_end_far_list``
+   * - The guard's reaction to an accounting error (log entry of type 14, fatal flag, interrupt)
+       was reached by no test, and its cover point's waiver leaned on a bounded proof.
+     - medium
+     - Unit test of ``ro_guard`` with an imbalance driven into its count inputs. The waiver of the
+       top-level cover point now says what was proved and tested.
+     - guard unit test (``tb_guard``); ``make formal`` (``accounting``, depth 18)
    * - ``random_errors`` seed 4 failed under Verilator on the over-length count.
      - medium
      - The testbench was wrong: an over-length flit that arrives after its packet was ended early
