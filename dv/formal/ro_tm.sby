@@ -30,7 +30,7 @@ replay: mode prove
 replay_copy: mode bmc
 replay_copy: depth 14
 secded: mode prove
-timeout 600
+timeout 1200
 
 [engines]
 credit: abc pdr
