@@ -194,8 +194,9 @@ module ro_accounting_checker
   end
 
   ro_accounting_state #(
-      .REF_W       (REF_W),
-      .ARRAY_COPIES(1'b1)
+      .REF_W           (REF_W),
+      .ARRAY_COPIES    (1'b1),
+      .FLOW_COUNT_TREES(1'b0)
   ) u_state (.*);
 
   // the property

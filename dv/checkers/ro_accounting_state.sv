@@ -3,7 +3,9 @@ module ro_accounting_state
 #(
     parameter int REF_W = ADDR_W + 1,
     // keep the link and packet queue arrays from their write ports instead of reading them
-    parameter bit ARRAY_COPIES = 1'b1
+    parameter bit ARRAY_COPIES = 1'b1,
+    // count each flow's queued packets as a balanced tree per flow instead of one histogram pass
+    parameter bit FLOW_COUNT_TREES = 1'b1
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -519,13 +521,28 @@ module ro_accounting_state
   end
 
   // queued packets
-  always_comb begin
-    logic [BUF_FLITS-1:0] of_flow;
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      for (int addr = 0; addr < BUF_FLITS; addr++) begin
-        of_flow[addr] = queued_q[addr] && queue_flow_q[addr] == flow_t'(flow);
+  // The trees suit the induction step, and the histogram pass suits a long simulation at the full
+  // size, where a tree per flow costs NUM_FLOWS times BUF_FLITS compares in every cycle.
+  if (FLOW_COUNT_TREES) begin : g_flow_trees
+    always_comb begin
+      logic [BUF_FLITS-1:0] of_flow;
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        for (int addr = 0; addr < BUF_FLITS; addr++) begin
+          of_flow[addr] = queued_q[addr] && queue_flow_q[addr] == flow_t'(flow);
+        end
+        queued_of_flow[flow] = count_t'(count_ones(of_flow));
       end
-      queued_of_flow[flow] = count_t'(count_ones(of_flow));
+    end
+  end else begin : g_flow_histogram
+    always_comb begin
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        queued_of_flow[flow] = '0;
+      end
+      for (int addr = 0; addr < BUF_FLITS; addr++) begin
+        if (queued_q[addr]) begin
+          queued_of_flow[queue_flow_q[addr]] = queued_of_flow[queue_flow_q[addr]] + 1'b1;
+        end
+      end
     end
   end
 
