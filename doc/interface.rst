@@ -136,9 +136,10 @@ Clock and reset
 
 ``rst_n`` clears the port at once and is released through a two-stage synchronizer. While
 ``rst_n`` is low and in the two cycles after it rises, ``xbar_ready``, ``link_valid``,
-``xbar_xoff``, ``pready`` and ``irq`` are low, and ``link_credit_return`` and ``ack_valid`` are
-ignored. No table needs an initialization pass, so ``xbar_ready`` can be high from the third
-rising edge after ``rst_n`` rises and an APB access can complete from then on.
+``xbar_xoff``, ``pready`` and ``irq`` are low. ``link_credit_return`` and ``ack_valid`` are
+ignored while ``rst_n`` is low and in the cycle after it rises. No table needs an initialization
+pass, so ``xbar_ready`` can be high from the third rising edge after ``rst_n`` rises and an APB
+access can complete from then on.
 
 A reset in mid-traffic discards every stored packet, the open packet, the scheduler state, all
 counters, the error log and every register value (registers return to their reset values). The
@@ -159,26 +160,29 @@ and the parity bit is 0).
 
 ``xbar_ready`` is a register and never depends on the flit presented in the same cycle. It is high
 when at least ``MAX_PKT_LEN`` entries (the parameter, not the register) are free once every
-transferred flit is stored, or when a
-packet is open and the port owes fewer than two buffer writes. A head is therefore accepted only
-with room for the longest packet, and the flits of an open packet always find space. The port
-owes a second write after a missing tail (the added stomp flit, see "Errors") and while a write is
-held back because every free entry is in the bank being read. In both cases ``xbar_ready`` is low
-for as long as two writes are owed, and a write is held back for at most ``BANK_DEPTH`` cycles in
-a row. An entry counts as free from the cycle after the read of its flit (the read is 3 cycles
-before the flit leaves on the link), so the decision for a flit transferred in cycle t counts the
-entries read up to cycle t-1.
+transferred flit is stored, or when a packet is open and the port owes fewer than two buffer writes.
+A packet whose rest is being discarded counts as open. A head is therefore accepted only with room
+for the longest packet, and the flits of an open packet always find space. The port owes a second
+write after a missing tail (the added stomp flit, see "Errors") and while a write is held back
+because every free entry is in the bank being read. In both cases ``xbar_ready`` is low for as long
+as two writes are owed, and a write is held back for at most ``BANK_DEPTH`` cycles in a row. An
+entry counts as free from the cycle after the read of its flit (the read is 3 cycles before the flit
+leaves on the link). ``xbar_ready`` in cycle t counts the entries read up to cycle t-2, so a single
+read in cycle r that frees the ``MAX_PKT_LEN``-th entry raises ``xbar_ready`` in r+2. The room check
+for a head after a missing tail is made in its transfer cycle t and counts the entries read up to
+t-1.
 
-``xbar_xoff[f]`` is high while flow ``f`` holds at least CAP[f] flits in the buffer. A flow's
-count grows by the packet's stored length once its tail is transferred, or the head that ends it
-with a missing tail. It shrinks by the packet's sent length when its tail is read for the link,
-and by the flits of an ended packet that the port frees without sending. A tail transferred in
-cycle t is counted in ``xbar_xoff`` from cycle t+3 at the latest, also when its buffer write is
-held back, and a tail that leaves on the link in cycle u is uncounted from cycle u at the latest.
-Flits freed without sending are uncounted from the third cycle after the last of them is freed at
-the latest. The reference model does not compare ``xbar_xoff`` of such a flow from the read that
-ends the packet until four cycles after the latest free it allows (see "Reference model" in the
-verification document), so it accepts this bound without checking it.
+``xbar_xoff[f]`` is high while flow ``f`` holds at least CAP[f] flits in the buffer. A flow's count
+grows by the packet's stored length once its tail is transferred (for an over-length packet, the
+flit stored as its tail), or the head that ends it with a missing tail. It shrinks by the packet's
+sent length when its tail is read for the link, and by the flits of an ended packet that the port
+frees without sending. A tail transferred in cycle t is counted in ``xbar_xoff`` from cycle t+3 at
+the latest, also when its buffer write is held back, and a tail that leaves on the link in cycle u
+is uncounted from cycle u at the latest. Flits freed without sending are uncounted from the third
+cycle after the last of them is freed at the latest. The reference model does not compare
+``xbar_xoff`` of such a flow from the read that ends the packet until four cycles after the latest
+free it allows (see "Reference model" in the verification document), so it accepts this bound
+without checking it.
 
 Every flow has its own cap in the CAP window (see "Registers"), ``BUF_FLITS`` after reset, so a
 flow is held back only when it holds the whole buffer. A cap written by an access with ``pready``
@@ -249,6 +253,7 @@ over {``nak``, ``seq``} from its most significant bit. An acknowledge with a wro
 dropped, counted (``ack_damaged``) and logged. The others are taken as follows, where the oldest
 unacknowledged flit is o and the next new flit will get n. A flit gets its sequence number when it
 reaches the link, so flits read from the buffer that have not left yet are not counted in o .. n-1.
+A flit on the link in the cycle of the acknowledge is counted in o .. n-1.
 
 .. list-table::
    :header-rows: 1
@@ -272,37 +277,37 @@ Replay
 ~~~~~~
 
 A replay starts in the cycle t in which a NAK is accepted (the cycle it is on the port) or the
-replay timer expires. From cycle
-t+1 no new flit is read from the buffer until the replay ends. Up to two new flits that were read
-before t+1 still leave, with the next sequence numbers, and then the flits from the replay's
-sequence number up to n-1 are resent in order. The first replayed flit leaves in cycle t+6 at the
+replay timer expires. From cycle t+1 no new flit is read from the buffer until the replay ends. Up
+to three new flits that were read before t+1 still leave, with the next sequence numbers, and then
+the flits from the replay's sequence number up to n-1 are resent in order. A replay ends in the
+cycle in which its last flit is read. The first replayed flit leaves in cycle t+6 at the
 latest while a credit is available. A replayed flit waits for a credit like a new one, so a replay
 with no credits pauses and resumes as credits return. The window does not limit a replay, because
 every flit it resends already holds a slot. New flits follow the last replayed flit without a gap
 when credits and window allow.
 
-The replay timer counts the cycles in which at least one flit that has been on the link is
-unacknowledged, no replay runs and no acknowledge is accepted. It restarts from 0 in every other
-cycle. A replay from o starts in the cycle in which the timer has reached ``REPLAY_TIMEOUT`` or
-more (a smaller value written while the timer runs takes effect at once), and it
-is counted (``replay_timeout``) and logged (type 12, o in the information field). A
-``REPLAY_TIMEOUT`` of 0 turns the timer off. Any other value is at least 64, the longest time from
-a flit leaving to its ACK reaching the port, and a write of 1 to 63 is refused. A shorter timeout
-would resend flits that are still being acknowledged, and with a low ``NAK_LIMIT`` such replays
-could declare a healthy link broken. The reset value of 96 bounds the recovery when a damaged
-flit and its NAK are both lost. The last ACK then reaches the port at most 64 cycles after the
-damaged flit left, and the first replayed flit leaves at most 166 cycles after it.
+The replay timer counts the cycles in which at least one flit that has been on the link (from the
+cycle in which it is on the link) is unacknowledged, no replay runs and no acknowledge is accepted.
+It restarts from 0 in every other cycle. A replay from o starts in the cycle in which the timer has
+reached ``REPLAY_TIMEOUT`` or more (a smaller value written while the timer runs takes effect at
+once), and it is counted (``replay_timeout``) and logged (type 12, o in the information field). A
+``REPLAY_TIMEOUT`` of 0 turns the timer off and holds it at 0. Any other value is at least 64, the
+longest time from a flit leaving to its ACK reaching the port, and a write of 1 to 63 is refused. A
+shorter timeout would resend flits that are still being acknowledged, and with a low ``NAK_LIMIT``
+such replays could declare a healthy link broken. The reset value of 96 bounds the recovery when a
+damaged flit and its NAK are both lost. The last ACK then reaches the port at most 64 cycles after
+the damaged flit left, and the first replayed flit leaves at most 166 cycles after it.
 
 Every replay start is counted (``replay``). A replay that starts from the same sequence number as
 the previous replay, with no ACK accepted in between, is a repeat, whether a NAK or the timer
 started it. When more than ``NAK_LIMIT`` replays in a row start from one sequence number, the link
 is declared broken: that replay does not start, the error is logged (type 13 with the sequence
 number) and the port sends nothing after the flits already read until it is reset. STATUS.FATAL_LINK
-shows this state and raises the FATAL interrupt. A refused replay is not counted in ``replay``, but a
-refused timer expiry is counted in ``replay_timeout``. With a ``NAK_LIMIT`` of 0 the first replay
-is already fatal. Timer-started replays count because the receiver sends only one NAK for a sequence
-number (see below), so a copy that arrives damaged every time is NAKed once and then resent by the
-timer.
+shows this state and raises the FATAL interrupt. After a fatal link error the replay timer stops. A
+refused replay is not counted in ``replay``, but a refused timer expiry is counted in
+``replay_timeout``. With a ``NAK_LIMIT`` of 0 the first replay is already fatal. Timer-started
+replays count because the receiver sends only one NAK for a sequence number (see below), so a copy
+that arrives damaged every time is NAKed once and then resent by the timer.
 
 The copies are held with SECDED check bits over the data and over ``flow``, ``head``, ``tail`` and
 ``stomp``. A single-bit error in a copy is corrected when it is resent and counted
@@ -361,10 +366,10 @@ Requests that meet on the link
      - Outcome
    * - accepted acknowledge and timer expiry
      - the acknowledge is taken, the timer restarts and no timer replay starts
-   * - NAK while up to two new flits are being read
+   * - NAK while up to three new flits are being read
      - those flits leave first with the next sequence numbers, then the replay
    * - NAK s during a replay
-     - the replay restarts from s; replayed flits already read (up to two) still leave
+     - the replay restarts from s; replayed flits already read (up to three) still leave
    * - ACK or NAK that acknowledges the flit that the replay would resend next
      - the replay moves on to o and ends if nothing is left; replayed flits already read still
        leave, so a flit can leave after one with a higher ``seq`` that is acknowledged
@@ -389,11 +394,12 @@ EC_i, round counter RC and active list EC_i mod q. Each flow is IDLE (no packet)
 one active list) or IN_SERVICE (its packet is being read). After reset RC is 0, every flow is IDLE
 and every flow counts as stale, so its first activation gets a fresh quantum.
 
-Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2, one
-cycle later for each cycle in which its buffer write, or the write of a flit ahead of it, is held
-back. A held write shows at the port as ``xbar_ready`` low while a packet is open, other than in the
-cycle after a missing tail. The cycles counted for the head are those after t and before its
-arrival, so it arrives in the first cycle a for which a - t - 2 of the cycles t+1 to a-1 show a
+Scheduler cycle. An accepted head transferred in cycle t arrives at the scheduler in cycle t+2, or
+t+3 for a head that ends an open packet with an added stomp flit, one cycle later for each cycle
+in which its buffer write, or the write of a flit ahead of it, is held back. A held write shows at
+the port as ``xbar_ready`` low while a packet is open, other than in the cycle after a missing
+tail. The cycles counted for the head are those after t and before its arrival, so it arrives in
+the first cycle a for which a - t - 2 (a - t - 3 for such a head) of the cycles t+1 to a-1 show a
 held write.
 After a tail transferred in cycle u, a held write of a flit transferred up to u does not always
 show at the port, because ``xbar_ready`` is a register and shows a held write only while two
@@ -494,6 +500,12 @@ Requests that meet
    * - scrub report waiting for the log and an intake write of its address
      - the report is still counted and logged, and the new flit at that address can be reported
 
+A counter clear, an IRQ_STATUS write or a log pop meets an event in the cycle in which the event is
+counted, sets its IRQ_STATUS bit or is logged. An acknowledge is counted, sets its IRQ_STATUS bit
+and is logged in the cycle after it is on the port. For other events that cycle is free within 8
+cycles of the cycle in which the ports show the event, or of the flit's buffer write for
+``flit_in``, ``pkt_in`` and ``parity_error``.
+
 Errors
 ------
 
@@ -520,6 +532,7 @@ cycle each flit is transferred, so the register should be written while no packe
      - yes
    * - head-less flit (no packet open, ``head`` = 0)
      - discarded without storing, counted ``discard_headless``, logged once per run of such flits
+       (a run ends at the next head)
      - yes
    * - missing tail (head while a packet is open)
      - the open packet ends with an added flit of zero data with ``tail`` and ``stomp`` set, the
@@ -529,7 +542,8 @@ cycle each flit is transferred, so the register should be written while no packe
      - that flit is stored with ``tail`` and ``stomp`` set and the rest of the packet is discarded
        at intake; counted ``overlength``, logged
      - yes
-   * - head accepted with fewer than ``MAX_PKT_LEN`` free entries (only after a missing tail)
+   * - head accepted with fewer than ``MAX_PKT_LEN`` free entries once the added stomp flit is
+       stored (only after a missing tail)
      - head and packet discarded, counted ``discard_nospace``
      - yes
    * - single-bit ECC error on a buffer read
@@ -600,10 +614,12 @@ charged for the flits it sent, the ending flit included, except after a double-b
 * Stall timeout. When the packet in service has a credit and a window slot but its next flit has
   not arrived for ``STALL_LIMIT`` consecutive cycles (0 disables the watchdog), a flit of zero data
   with the packet's flow and ``tail`` and ``stomp`` set ends it, and the rest of that packet is
-  discarded at intake. A flit has arrived once it is written to the buffer. The added flit takes a
-  credit and a window slot like any flit. A stall caused by missing credits, a full window or a
-  running replay never fires the watchdog, so a blocked link holds the packet. Counted
-  ``stall_timeout``, logged.
+  discarded at intake. A flit has arrived once it is written to the buffer. The added flit is read
+  in the cycle after the ``STALL_LIMIT``-th such cycle, or in the next cycle with a credit, a
+  window slot and no replay, and leaves 3 cycles after its read. With credits and window slots
+  throughout it leaves ``STALL_LIMIT`` + 1 cycles after the previous flit. It takes a credit and a
+  window slot like any flit. A stall caused by missing credits, a full window or a running replay
+  never fires the watchdog, so a blocked link holds the packet. Counted ``stall_timeout``, logged.
 * When a stomp closes a packet that is still open at intake, the flow's count ends up with the
   flits stored so far less the flits released. If the packet's tail was transferred before the
   stomp, the count held the whole packet until then. The later flits of that packet are discarded
@@ -648,10 +664,13 @@ Registers
 ---------
 
 The registers are 32 bits wide on APB4 at byte addresses. Every access takes exactly one wait
-state: ``pready`` is high in the second cycle of the access phase. A write takes effect no later
-than the clock edge that completes the access, and a read returns the value before that edge.
-Every write is of the whole word and must have ``pstrb`` = 4'b1111. ``pstrb`` is ignored on reads,
-and ``pprot`` is ignored.
+state: ``pready`` is high in the second cycle of the access phase. A write takes effect at the
+clock edge that ends the first cycle of the access phase, except ERRLOG_POP and ERRLOG_CTRL, which
+act at the edge that completes the access, and QUANTUM, CAP and QUARANTINE_RELEASE, whose cycles
+are given with them. A read returns the value of the first cycle of the access phase. Every write
+is of the whole word and must have ``pstrb`` = 4'b1111. ``pstrb`` is ignored on reads, and
+``pprot`` is ignored. Bits above the fields of CTRL and IRQ_ENABLE are ignored on writes and read
+as 0.
 
 ``pslverr`` is given with ``pready`` in three cases, and the access then has no effect:
 
@@ -824,9 +843,73 @@ make the value out of range. The QUANTUM window (0x1000 to 0x1FFC) and the CAP w
      - 19
      - replay_timeout
 
-Error log types: 1 parity, 2 over-length, 3 missing tail, 4 head-less, 5 ECC corrected,
-6 ECC uncorrectable, 8 flowtab parity, 9 stall, 10 damaged acknowledge, 11 NAK,
-12 replay timeout, 13 NAK limit, 14 accounting, 15 xoff discard. Type 7 is not used. The log holds
+Each error log type fills the flow and information fields of its entry as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Flow
+     - Information
+   * - 1
+     - parity
+     - the packet's flow
+     - the lanes with bad parity, bit k for lane k
+   * - 2
+     - over-length
+     - the packet's flow
+     - 0
+   * - 3
+     - missing tail
+     - the flow of the packet that it ends
+     - 0
+   * - 4
+     - head-less
+     - the ``flow`` field of the first flit of the run, which has no meaning
+     - 0
+   * - 5
+     - ECC corrected
+     - the packet's flow, 0 for a scrub report
+     - the buffer address
+   * - 6
+     - ECC uncorrectable
+     - the packet's flow, 0 for a scrub report
+     - the buffer address
+   * - 8
+     - flowtab parity
+     - the flow whose value was checked (with several bits set, that of the lowest)
+     - where the value was checked: bit 0 selection, bit 1 activation, bit 2 aging sweep
+   * - 9
+     - stall
+     - the packet's flow
+     - the flits sent, the added flit included
+   * - 10
+     - damaged acknowledge
+     - 0
+     - ``seq`` as received
+   * - 11
+     - NAK
+     - 0
+     - ``seq`` as received
+   * - 12
+     - replay timeout
+     - 0
+     - o
+   * - 13
+     - NAK limit
+     - 0
+     - the sequence number of the refused replay
+   * - 14
+     - accounting
+     - 0
+     - the sum of free and queued flits
+   * - 15
+     - xoff discard
+     - the packet's flow
+     - 0
+
+Type 7 is not used. The log holds
 16 entries; an error that finds it full sets the overflow flag.
 
 IRQ_STATUS bits are set by: ECC_CORRECTED by ``ecc_corrected``; ECC_UNCORRECTABLE by
