@@ -133,8 +133,9 @@ possible.
 
 Counters and IRQ_STATUS are compared only when no flit has crossed the crossbar or the link and
 no acknowledge has arrived in the last 8 cycles, because events in flight can fall either side
-of a read. An event within 8 cycles of a clear by APB may or may not be counted, and the model
-accepts both values.
+of a read. The specification fixes the cycle in which an acknowledge is counted and leaves that of
+other events free within 8 cycles, so an event within 8 cycles of a clear by APB may or may not be
+counted. The model accepts both values, for acknowledges as well.
 
 The model does not predict single-bit ECC errors, flowtab parity errors or the error log, so it
 does not compare ``ecc_corrected``, ``flowtab_parity``, ERRLOG_ENTRY, the log fields of STATUS or
@@ -152,10 +153,11 @@ the link yet, these two counters and the LINK bit of IRQ_STATUS may read one hig
 limit has or may have ended the link, the two counters are not compared.
 
 A head that follows a missing tail, or that arrives while the rest of a cut or discarded packet
-is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries. The interface does not say
-when a read entry counts as free. The model counts the entries read up to the cycle before the
-head and flags a head that a read two cycles earlier or later would decide the other way. Such a
-head may or may not count as a missing tail, and the model accepts both counts.
+is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries, counting the entries read up
+to the cycle before the head as the specification gives. The model counts the same entries, but it
+flags a head that a read two cycles earlier or later would decide the other way and accepts either
+count of ``discard_nospace`` for it. No test therefore tells the specified cycle from one two
+cycles earlier or later.
 
 Early ends
 ~~~~~~~~~~
