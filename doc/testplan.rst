@@ -501,14 +501,14 @@ Replays are predicted exactly in the directed tests, where each NAK starts one r
 because the ACK repeat every 64 cycles can come after a replay timeout near its reset value of 96.
 The tests that need exact replay counts through long outages raise ``REPLAY_TIMEOUT`` to 256.
 
-After a link event the test waits for full rate, which is 32 accepted new flits in consecutive
-cycles under a load of 8 flows with 1- to 3-flit packets. The time from the event to the first
-of those flits is printed as ``MEASURE recovery <cycles> event <name>`` and must be at most 200
-cycles. The event is the damaged flit for ``nak``, the end of the outage for ``lost_ack`` and
-``damaged_ack``, the first replayed flit for ``timeout`` and ``window_full``, the return of
-credits for ``nak_during_replay`` and ``credits``, the first stomped flit for ``ecc_double`` and
-the watchdog flit for ``stall_timeout``. At the proof size four credits cannot carry
-full rate, so a run there needs only 32 accepted new flits and the limit is not applied.
+After a link event the test waits for 32 accepted new flits in consecutive cycles under a load of
+8 flows with 1- to 3-flit packets. The time from the event to the first of those flits is printed
+as ``MEASURE recovery <cycles> event <name>`` and must be at most 200 cycles. The event is the
+damaged flit for ``nak``, the end of the outage for ``lost_ack`` and ``damaged_ack``, the first
+replayed flit for ``timeout`` and ``window_full``, the return of credits for ``nak_during_replay``
+and ``credits``, the first stomped flit for ``ecc_double`` and the watchdog flit for
+``stall_timeout``. At the proof size four credits cannot carry full rate, so a run there needs
+only 32 accepted new flits and the limit is not applied.
 
 .. list-table::
    :header-rows: 1
@@ -543,6 +543,13 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
    * - ``stall_timeout`` (16-flit packet cut after 4 flits)
      - 0 to 20
      - 19 to 24
+
+The requirement (README, "Measured results") counts full rate from its event, the error, NAK,
+lost or damaged ACK, timer expiry or stall, as a flit in every cycle that the receiver accepts, a
+replayed flit that it had discarded included. This measure counts new flits only, so the replayed
+flits that the receiver accepts ahead of the run add to its figure. For ``lost_ack``,
+``damaged_ack``, ``timeout``, ``window_full``, ``nak_during_replay`` and ``credits`` it starts
+after the requirement's event, and the time between the two is not counted.
 
 The ``recovery`` test runs the ``nak``, ``lost_ack``, ``damaged_ack`` (60 cycles), ``ecc_double``
 and ``stall_timeout`` events in one simulation. The ``ecc_double`` and ``stall_timeout`` figures
