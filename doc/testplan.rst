@@ -153,6 +153,15 @@ Tests
      - a flow held after a double-bit error with CTRL.QUARANTINE_HOLD set stays held through
        QUARANTINE_RELEASE writes with ``pstrb`` 4'b0001 and 4'b0111, then a full write releases it
      - passes
+   * - ``apb_read_pwdata``
+     - reads with a new ``pwdata`` in the setup cycle and in each access cycle: ID with 0x12345678
+       in the setup and first access cycles and 0x9ABCDEF0 in the second, two counters, and
+       STATUS, IRQ_STATUS and ERRLOG_POP with an error log entry and its interrupt bit present.
+       Reads of a QUANTUM entry, a CAP entry and CTRL change ``pstrb`` as well, which APB4 does
+       not allow a requester but the registers must ignore. Every read returns its register, and
+       no counter, status bit or log entry is cleared. The register unit test makes the same reads
+     - fails (``a_access_stable`` of the register checker requires a stable ``pwdata`` in the
+       access phase of a read), listed as a known issue
    * - ``release_meets_requeue``
      - with CTRL.QUARANTINE_HOLD set, a flow held after a double-bit error with packets queued is
        released in the cycle in which flow 0 is charged for a 1-flit packet and put back into the

@@ -312,7 +312,8 @@ in a chosen cycle replace the receiver's own 0.3 ns after the falling edge.
        recovery measurements
    * - ``ro_tb_apb``
      - ``ro_tb_apb.sv``
-     - the APB driver and the check of its single wait state
+     - the APB driver, which can change ``pwdata`` and ``pstrb`` in every cycle of a read, and the
+       check of its single wait state
    * - test helpers
      - ``ro_tb_common.sv``, ``ro_tb_faults.sv``
      - register access with its effect on the scoreboard, waits for a quiet link, counter and

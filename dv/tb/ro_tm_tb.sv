@@ -486,6 +486,10 @@ module ro_tm_tb;
         cycle_limit = 60_000;
         test_strobe_release();
       end
+      "apb_read_pwdata": begin
+        cycle_limit = 20_000;
+        test_apb_read_pwdata();
+      end
       "release_meets_requeue": begin
         cycle_limit = 400_000;
         test_release_meets_requeue();

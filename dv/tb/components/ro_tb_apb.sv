@@ -25,6 +25,10 @@ module ro_tb_apb
   int access_cycles;
   longint done_cycle;
 
+  // pwdata and pstrb of the next reads, one entry for each setup and access cycle
+  logic [31:0] read_wdata_plan[$];
+  logic [3:0] read_strobe_plan[$];
+
   initial begin
     paddr = '0;
     psel = 1'b0;
@@ -35,6 +39,13 @@ module ro_tb_apb
     pprot = '0;
     write_strobe = FullStrobe;
   end
+
+  // A read carries no write data, so a test may move pwdata and pstrb in any of its cycles. The
+  // planned values replace the drawn ones, which keeps the random stream of every other test.
+  function automatic void drive_read_plan();
+    if (read_wdata_plan.size() != 0) pwdata = read_wdata_plan.pop_front();
+    if (read_strobe_plan.size() != 0) pstrb = read_strobe_plan.pop_front();
+  endfunction
 
   // drives after the edge, because two nonblocking writes of psel in one step were seen to lose
   // the later one
@@ -50,9 +61,11 @@ module ro_tb_apb
     pstrb = 4'($urandom);
     if (write) pstrb = write_strobe;
     pprot = 3'($urandom);
+    if (!write) drive_read_plan();
     @(posedge clk);
     #(EdgeSkew);
     penable = 1'b1;
+    if (!write) drive_read_plan();
     forever begin
       @(negedge clk);
       if (pready === 1'b1) break;
@@ -60,6 +73,9 @@ module ro_tb_apb
         ctx.error($sformatf("no pready for the access to %04h", address));
         break;
       end
+      @(posedge clk);
+      #(EdgeSkew);
+      if (!write) drive_read_plan();
     end
     rdata  = prdata;
     slverr = pslverr;

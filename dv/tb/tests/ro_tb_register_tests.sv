@@ -558,6 +558,77 @@ task automatic test_strobe_release();
   check_counters();
 endtask
 
+// a read with a new pwdata and pstrb in its setup cycle and in each access cycle
+task automatic read_changing_data(logic [15:0] address, logic [31:0] wdata[3],
+                                  logic [3:0] strobes[3], logic [31:0] expected, string name);
+  logic [31:0] value;
+  foreach (wdata[i]) apb.read_wdata_plan.push_back(wdata[i]);
+  foreach (strobes[i]) apb.read_strobe_plan.push_back(strobes[i]);
+  reg_read(address, value);
+  if (apb.read_wdata_plan.size() != 0 || apb.read_strobe_plan.size() != 0)
+    ctx.error($sformatf("the read of %04h ended before its last pwdata", address));
+  apb.read_wdata_plan.delete();
+  apb.read_strobe_plan.delete();
+  if (value !== expected)
+    ctx.error($sformatf("%s (%04h) read with changing pwdata gives %08h, expected %08h", name,
+                        address, value, expected));
+endtask
+
+// reads with pwdata changing in every cycle return the register and write nothing
+task automatic test_apb_read_pwdata();
+  int flow = 3 % NUM_FLOWS;
+  logic [3:0] low[3] = '{4'b0000, 4'b0000, 4'b0000};
+
+  // ID, the data changed between the two access cycles only
+  read_changing_data(RegId, '{32'h1234_5678, 32'h1234_5678, 32'h9ABC_DEF0}, low, IdValue, "ID");
+  read_changing_data(RegId, '{$urandom, $urandom, $urandom}, low, IdValue, "ID");
+
+  // a counter is not cleared
+  for (int i = 0; i < 4; i++) xbar.send(1 + i % 2, random_range(1, max_length(6)));
+  wait_drain();
+  read_changing_data(counter_addr(CntFlitIn), '{32'h0000_0000, 32'hFFFF_FFFF, 32'h0000_0000}, low,
+                     32'(sb.expected_count[CntFlitIn]), "COUNTER");
+  read_changing_data(counter_addr(CntPktSent), '{$urandom, 32'h0000_0000, $urandom}, low,
+                     32'(sb.expected_count[CntPktSent]), "COUNTER");
+  check_counters();
+
+  // status, interrupt bit and error log entry stay
+  reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
+  begin
+    tb_packet packet = xbar.new_packet(1, 1);
+    packet.has_head = 1'b0;
+    xbar.queue_packet(packet);
+    xbar.send(2, 1);
+  end
+  wait_drain();
+  wait_cycles(2);
+  read_changing_data(RegStatus, '{$urandom, $urandom, $urandom}, low, 32'h0000_0100, "STATUS");
+  read_changing_data(RegIrqStatus, '{32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF}, low,
+                     word(1 << IRQ_INGRESS), "IRQ_STATUS");
+  read_changing_data(RegErrlogPop, '{$urandom, 32'h0000_0000, $urandom}, low, 0, "ERRLOG_POP");
+  reg_check(RegStatus, 32'h0000_0100, "STATUS");
+  reg_check(RegIrqStatus, word(1 << IRQ_INGRESS), "IRQ_STATUS");
+  if (irq !== 1'b1) ctx.error("irq low after reads of IRQ_STATUS");
+  check_log_entry(ERR_HEADLESS, -1);
+  reg_write(RegIrqStatus, 32'hFF);
+  reg_write(RegIrqEnable, 0);
+
+  // APB4 has a requester hold pstrb low on reads, and the registers ignore it there
+  set_quantum(flow, QUANTUM_MIN + 1);
+  set_cap(flow, BUF_FLITS / 2);
+  read_changing_data(quantum_addr(flow), '{$urandom, $urandom, $urandom},
+                     '{4'b1111, 4'b0000, 4'b0101}, word(QUANTUM_MIN + 1), "QUANTUM");
+  read_changing_data(cap_addr(flow), '{$urandom, $urandom, $urandom},
+                     '{4'b0001, 4'b1110, 4'b1111}, word(BUF_FLITS / 2), "CAP");
+  read_changing_data(RegCtrl, '{32'h0000_0001, 32'h0000_0001, 32'hFFFF_FFFF},
+                     '{4'b1111, 4'b0001, 4'b1000}, 0, "CTRL");
+  reg_check(quantum_addr(flow), word(QUANTUM_MIN + 1), "QUANTUM");
+  reg_check(cap_addr(flow), word(BUF_FLITS / 2), "CAP");
+  reg_check(RegCtrl, 0, "CTRL");
+  set_cap(flow, BUF_FLITS);
+  check_counters();
+endtask
+
 // IRQ_STATUS.LINK is cleared while a NAK arrives near the write. A NAK at or after the cycle of
 // the write must leave the bit set, one long before it must not.
 task automatic test_irq_clear_meet();

@@ -800,6 +800,91 @@ module tb_csr;
     pstrb = 4'hF;
   endtask
 
+  // one read with a new pwdata and pstrb in its setup cycle and in each access cycle
+  task automatic read_changing_data(input logic [15:0] addr, input logic [31:0] data[3],
+                                    input logic [3:0] strobes[3], input logic [31:0] expected);
+    logic [31:0] read_data;
+    logic error;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = addr;
+    pwrite = 1'b0;
+    pwdata = data[0];
+    pstrb = strobes[0];
+    @(negedge clk);
+    penable = 1'b1;
+    pwdata = data[1];
+    pstrb = strobes[1];
+    @(negedge clk);
+    pwdata = data[2];
+    pstrb = strobes[2];
+    if (pready !== 1'b1) begin
+      $error("read at %h without pready in its second access cycle", addr);
+      errors++;
+    end
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pstrb = 4'hF;
+    check($sformatf("read %h with changing pwdata", addr), read_data, expected);
+    check($sformatf("read %h with changing pwdata error", addr), 32'(error), 0);
+  endtask
+
+  // reads with pwdata changing in every cycle return the register and write nothing
+  task automatic test_read_pwdata();
+    logic [3:0] low[3];
+    logic [31:0] status;
+    logic error;
+    tm_events_t e;
+    int pops_before;
+
+    low = '{4'h0, 4'h0, 4'h0};
+    read_changing_data(ID, '{32'h1234_5678, 32'h1234_5678, 32'h9ABC_DEF0}, low, ID_VALUE);
+    read_changing_data(ID, '{$urandom(), $urandom(), $urandom()}, low, ID_VALUE);
+
+    // a counter is not cleared
+    pulse(single_event(2));
+    pulse(single_event(2));
+    read_changing_data(counter_addr(2), '{32'h0, 32'hFFFF_FFFF, 32'h0}, low,
+                       32'(expected_count[2]));
+    read_check(counter_addr(2), 32'(expected_count[2]));
+
+    // status, interrupt bit and error log entry stay
+    e = '0;
+    e.stall_timeout = 1'b1;
+    pulse(e);
+    @(negedge clk);
+    log_push = 1'b1;
+    log_push_entry = '{err_type: ERR_STALL, flow : flow_t'(2), info: 16'h0002};
+    @(negedge clk);
+    log_push = 1'b0;
+    apb_transfer(STATUS, 1'b0, '0, '0, status, error);
+    check("read STATUS error", 32'(error), 0);
+    read_changing_data(STATUS, '{$urandom(), $urandom(), $urandom()}, low, status);
+    read_changing_data(IRQ_STATUS, '{32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF}, low, 32'h08);
+    pops_before = log_pops;
+    read_changing_data(ERRLOG_POP, '{$urandom(), 32'h0, $urandom()}, low, 0);
+    check("pop by a read", 32'(log_pops), 32'(pops_before));
+    read_check(STATUS, status);
+    read_check(IRQ_STATUS, 32'h08);
+    write_check(ERRLOG_POP, 0);
+    write_check(IRQ_STATUS, 32'hFF);
+
+    // pstrb changes too, which APB4 does not let a requester do on reads
+    read_changing_data(CTRL, '{32'h1, 32'h1, 32'hFFFF_FFFF}, '{4'hF, 4'h1, 4'h8}, 0);
+    read_changing_data(cap_addr(2 % NUM_FLOWS), '{$urandom(), $urandom(), 32'h0},
+                       '{4'h1, 4'hE, 4'hF}, 32'(expected_cap[2%NUM_FLOWS]));
+    read_changing_data(quantum_addr(2 % NUM_FLOWS), '{32'h0, $urandom(), $urandom()},
+                       '{4'hF, 4'h0, 4'h5}, 32'(expected_quantum[2%NUM_FLOWS]));
+    read_check(CTRL, 0);
+    check("cfg quarantine_hold", 32'(cfg.quarantine_hold), 0);
+    read_check(cap_addr(2 % NUM_FLOWS), 32'(expected_cap[2%NUM_FLOWS]));
+    read_check(quantum_addr(2 % NUM_FLOWS), 32'(expected_quantum[2%NUM_FLOWS]));
+  endtask
+
   // random accesses to configuration registers and quanta against a plain model
   task automatic test_random();
     logic [15:0] limit_addr[4];
@@ -996,6 +1081,7 @@ module tb_csr;
     test_quarantine();
     test_caps();
     test_strobes();
+    test_read_pwdata();
     test_random();
     test_back_to_back();
     test_reset_in_access();
