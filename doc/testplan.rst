@@ -160,8 +160,7 @@ Tests
        Reads of a QUANTUM entry, a CAP entry and CTRL change ``pstrb`` as well, which APB4 does
        not allow a requester but the registers must ignore. Every read returns its register, and
        no counter, status bit or log entry is cleared. The register unit test makes the same reads
-     - fails (``a_access_stable`` of the register checker requires a stable ``pwdata`` in the
-       access phase of a read), listed as a known issue
+     - passes
    * - ``release_meets_requeue``
      - with CTRL.QUARANTINE_HOLD set, a flow held after a double-bit error with packets queued is
        released in the cycle in which flow 0 is charged for a 1-flit packet and put back into the

@@ -9,6 +9,7 @@ module ro_csr_checker
     input logic                   pwrite,
     input logic     [       31:0] pwdata,
     input logic     [        3:0] pstrb,
+    input logic     [        2:0] pprot,
     input logic     [       31:0] prdata,
     input logic                   pready,
     input logic                   pslverr,
@@ -33,13 +34,14 @@ module ro_csr_checker
   endproperty
 
   property p_access_stable;
-    @(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
-        paddr
-    ) && $stable(
-        pwrite
-    ) && $stable(
-        pwdata
-    );
+    @(posedge clk) disable iff (!rst_n) psel && penable && !pready |=>
+      psel && penable && $stable(paddr) && $stable(pwrite) && $stable(pprot);
+  endproperty
+
+  // pwdata and pstrb carry nothing on a read, and the requester may change them
+  property p_write_data_stable;
+    @(posedge clk) disable iff (!rst_n) psel && penable && !pready && pwrite |=>
+      $stable(pwdata) && $stable(pstrb);
   endproperty
 
   property p_enable_needs_select;
@@ -56,7 +58,11 @@ module ro_csr_checker
 
   a_access_stable :
   assert property (p_access_stable)
-  else $error("address, direction or write data changed in the access phase");
+  else $error("address, direction or protection changed in the access phase");
+
+  a_write_data_stable :
+  assert property (p_write_data_stable)
+  else $error("write data or strobes changed in the access phase of a write");
 
   a_enable_needs_select :
   assert property (p_enable_needs_select)
@@ -199,6 +205,7 @@ bind ro_csr ro_csr_checker u_ro_csr_checker (
     .pwrite                       (pwrite),
     .pwdata                       (pwdata),
     .pstrb                        (pstrb),
+    .pprot                        (pprot),
     .prdata                       (prdata),
     .pready                       (pready),
     .pslverr                      (pslverr),
