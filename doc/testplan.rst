@@ -171,6 +171,15 @@ Tests
    * - ``missing_tail``
      - a head while a packet is open ends it with a stomp flit, counter and log
      - passes
+   * - ``missing_tail_room``
+     - behind a held link the buffer fills until heads are refused, then a packet without a tail
+       and a head behind it are queued and the link is released after 0 to 8 cycles, up to 40
+       rounds. At least 4 room checks of the head after the missing tail must be decisive, that
+       is, decided the other way by the reads of one cycle earlier or later. Full size only,
+       because the scoreboard does not follow a packet discarded for space
+     - passes at full size, 4 decisive checks of 4, all admitted (seeds 1 and 2). At the proof
+       size the first round discards the head for space and the run waits for that packet
+       until its cycle budget ends
    * - ``overlength``
      - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1
      - passes

@@ -14,9 +14,10 @@ and in Verilator, and uses plain classes, queues and associative arrays.
 Intake is modeled flit by flit. The model rebuilds packets from the crossbar transfers and
 applies the parity, head-less, missing-tail, over-length and xoff discard rules. Each accepted
 packet carries the expected link content of every flit. Its head transferred in cycle t arrives
-at the scheduler in cycle a = t + 2 + h, where h is the number of cycles between t and a in which
-``xbar_ready`` is low while a packet is open, other than the cycle after a missing tail. Each such
-cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
+at the scheduler in cycle a = t + 2 + h, or a = t + 3 + h when the head ends an open packet with
+an added stomp flit. h is the number of cycles between t and a in which ``xbar_ready`` is low
+while a packet is open, other than the cycle after a missing tail. Each such cycle is a held
+write of the head or of a flit ahead of it. The arrival is fixed one cycle
 before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
 
 After a tail, each cycle of the run that the specification defines may hide a held write. The
@@ -153,11 +154,13 @@ the link yet, these two counters and the LINK bit of IRQ_STATUS may read one hig
 limit has or may have ended the link, the two counters are not compared.
 
 A head that follows a missing tail, or that arrives while the rest of a cut or discarded packet
-is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries, counting the entries read up
-to the cycle before the head as the specification gives. The model counts the same entries, but it
-flags a head that a read two cycles earlier or later would decide the other way and accepts either
-count of ``discard_nospace`` for it. No test therefore tells the specified cycle from one two
-cycles earlier or later.
+is being dropped, is admitted only with ``MAX_PKT_LEN`` free entries once the added stomp flit is
+stored. The model makes this check with the entries read up to the cycle before the head, as the
+specification gives, and takes the flits of an earlier such head into the count once that head
+is admitted. The outcome is open only when a drained rest can be freed on either side of that
+cycle. Either count of ``discard_nospace`` is then accepted, and the model discards the packet.
+The model reports how many checks the reads of one cycle earlier or later would decide the
+other way, and ``missing_tail_room`` needs four of them.
 
 Early ends
 ~~~~~~~~~~

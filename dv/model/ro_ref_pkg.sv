@@ -7,6 +7,7 @@ package ro_ref_pkg;
   import ro_sample_pkg::*;
 
   localparam int TAIL_READ_LEAD = 3;
+  localparam int ARRIVAL_LEAD = 2;
   localparam int SELECT_TO_LINK = 4;
   localparam int CUT_THROUGH_MIN = 5;
   localparam int IDLE_LATENCY = 6;
@@ -204,6 +205,7 @@ package ro_ref_pkg;
     int id;
     int flow;
     int head_cycle;
+    int earliest_arrival;
     int arrival_cycle;
     bit placed;
     bit admitted;
@@ -222,11 +224,12 @@ package ro_ref_pkg;
     int phi_repair;
     ref_flit_t flits[$];
 
-    function new(int packet_id, int packet_flow, int transfer_cycle);
+    function new(int packet_id, int packet_flow, int transfer_cycle, int lead);
       id = packet_id;
       flow = packet_flow;
       head_cycle = transfer_cycle;
-      arrival_cycle = transfer_cycle + 2;
+      earliest_arrival = transfer_cycle + lead;
+      arrival_cycle = earliest_arrival;
       this.placed = 0;
       this.admitted = 0;
       this.link_head_cycle = -1;
@@ -684,6 +687,9 @@ package ro_ref_pkg;
     int lost_packets;
     int discarded_packets;
     int uncertain_admissions;
+    int room_checks;
+    int room_discards;
+    int room_decisive;
 
     // early ends
     bit fault_injection;
@@ -843,6 +849,9 @@ package ro_ref_pkg;
       lost_packets = 0;
       discarded_packets = 0;
       uncertain_admissions = 0;
+      room_checks = 0;
+      room_discards = 0;
+      room_decisive = 0;
       held_writes = 0;
       delayed_heads = 0;
       last_tail = NEVER;
@@ -1139,6 +1148,7 @@ package ro_ref_pkg;
       int flow = int'(flit.flow);
       ref_flit_t stored;
       bit added_tail = 0;
+      bit added_stomp = 0;
 
       stored.data = flit.data;
       stored.head = flit.head;
@@ -1171,6 +1181,7 @@ package ro_ref_pkg;
           count_event(CNT_MISSING_TAIL, now);
           store_flit(open_packet, closing);
           added_tail   = 1;
+          added_stomp  = 1;
           repair_cycle = now;
         end else if (discard_rest) begin
           note(1, "head ends the discard of the previous packet, missing tail may be counted");
@@ -1190,7 +1201,7 @@ package ro_ref_pkg;
           return;
         end
 
-        open_packet = new(next_id++, flow, now);
+        open_packet = new(next_id++, flow, now, ARRIVAL_LEAD + added_stomp);
         placing.push_back(open_packet);
         recent_heads.push_back(open_packet);
         if (added_tail) begin
@@ -1288,10 +1299,11 @@ package ro_ref_pkg;
       end
     endfunction
 
-    // A head reaches the scheduler 2 cycles after its transfer, one cycle later for every cycle
-    // with a held write before that. xbar_ready low while a packet is open shows a held write,
-    // except in the cycle after a missing tail, where the added flit is written. A run of lows
-    // after a tail leaves a window of later cycles, which the scheduler splits on.
+    // A head reaches the scheduler 2 cycles after its transfer, or 3 when it ends an open packet
+    // with an added stomp flit, and one cycle later for every cycle with a held write before
+    // that. xbar_ready low while a packet is open shows a held write, except in the cycle after
+    // a missing tail, where the added flit is written. A run of lows after a tail leaves a window
+    // of later cycles, which the scheduler splits on.
     function void place_arrivals(tm_sample_t s);
       bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
       bit low_after_tail = !s.xbar_ready && open_packet == null && last_tail == now - 1 &&
@@ -1359,9 +1371,9 @@ package ro_ref_pkg;
           continue;
         end
         packet.placed = 1;
-        if (packet.arrival_cycle > packet.head_cycle + 2 && tail_now && packet == open_packet)
+        if (packet.arrival_cycle > packet.earliest_arrival && tail_now && packet == open_packet)
           mark_tail_case(packet, TAIL_CASE_BEFORE);
-        if (packet.arrival_cycle > packet.head_cycle + 2) begin
+        if (packet.arrival_cycle > packet.earliest_arrival) begin
           delayed_heads++;
           delayed_flows[packet.flow] = 1;
           note(1, $sformatf(
@@ -1414,19 +1426,24 @@ package ro_ref_pkg;
     endfunction
 
     // A head that follows a missing tail, or the dropped rest of a packet, needs room for a
-    // whole packet. The interface does not say when a read entry counts as free, so the
-    // decision takes entries read up to the cycle before the head, and a head that other
-    // timings between t-3 and t+1 would decide the other way is flagged and either count of
-    // discard_nospace is accepted.
+    // whole packet. The check counts the entries read up to the cycle before the head. A
+    // drained rest may be freed at any cycle of its range, so a head that its earliest free
+    // would admit and its latest would not is flagged and either count of discard_nospace is
+    // accepted. The packet itself follows the latest free.
     function void decide_nospace();
       while (pending_nospace.size() != 0 && pending_nospace[0].head_cycle <= now - 4) begin
         ro_ref_packet packet = pending_nospace.pop_front();
         int used = nospace_used.pop_front();
         int t = packet.head_cycle;
-        int free_low = BUF_FLITS - int'(used - reads_until(t - 3));
         int free = BUF_FLITS - int'(used - reads_until(t - 1));
-        int free_high = BUF_FLITS - int'(used - reads_until(t + 1, 1));
-        bit doubtful = free_low < MAX_PKT_LEN && free_high >= MAX_PKT_LEN;
+        int free_high = BUF_FLITS - int'(used - reads_until(t - 1, 1));
+        bit doubtful = free < MAX_PKT_LEN && free_high >= MAX_PKT_LEN;
+
+        // a check that the reads of one cycle either way would decide differently
+        room_checks++;
+        if ((BUF_FLITS - int'(used - reads_until(t - 2)) < MAX_PKT_LEN) != (free < MAX_PKT_LEN) ||
+            (BUF_FLITS - int'(used - reads_until(t)) < MAX_PKT_LEN) != (free < MAX_PKT_LEN))
+          room_decisive++;
 
         if (doubtful) begin
           uncertain_admissions++;
@@ -1435,7 +1452,7 @@ package ro_ref_pkg;
                "head of flow %0d at %0d finds %0d to %0d free entries",
                packet.flow,
                t,
-               free_low,
+               free,
                free_high
                ));
           counter_high[CNT_DISCARD_NOSPACE]++;
@@ -1447,6 +1464,7 @@ package ro_ref_pkg;
           if (!doubtful) count_event(CNT_DISCARD_NOSPACE, t);
           else irq_event(IRQ_INGRESS, t);
           discarded_packets++;
+          room_discards++;
           if (open_packet == packet) begin
             open_packet  = null;
             discard_rest = 1;
@@ -1454,8 +1472,10 @@ package ro_ref_pkg;
           continue;
         end
 
+        // the heads still waiting came after this packet's flits, so those take room from them
         packet.uncertain = 0;
         foreach (packet.flits[k]) book_flit(packet, packet.flits[k]);
+        foreach (nospace_used[k]) nospace_used[k] += packet.flits.size();
         accept(packet);
         if (!flow_backlog.exists(packet.flow)) flow_backlog[packet.flow] = 0;
         flow_backlog[packet.flow]++;
@@ -3235,6 +3255,18 @@ package ro_ref_pkg;
       return tail_case_heads[kind];
     endfunction
 
+    function int room_checks_made();
+      return room_checks;
+    endfunction
+
+    function int room_check_discards();
+      return room_discards;
+    endfunction
+
+    function int decisive_room_checks();
+      return room_decisive;
+    endfunction
+
     function int decisive_at_tail_case(int kind);
       return tail_case_decisive[kind];
     endfunction
@@ -3314,6 +3346,8 @@ package ro_ref_pkg;
                counter_compares, counter_skips, warnings);
       $display("ro_ref_model: %0d cycles with a held write, %0d heads delayed by them", held_writes,
                delayed_heads);
+      $display("ro_ref_model: %0d room checks after an open or dropped packet, %0d discards, %0d decisive",
+               room_checks, room_discards, room_decisive);
       $display(
           "ro_ref_model: heads next to a tail, before/same/after: %0d/%0d/%0d, %0d/%0d/%0d decisive",
           tail_case_heads[TAIL_CASE_BEFORE], tail_case_heads[TAIL_CASE_SAME],

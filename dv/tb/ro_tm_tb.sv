@@ -338,6 +338,10 @@ module ro_tm_tb;
         cycle_limit = 20_000;
         test_missing_tail();
       end
+      "missing_tail_room": begin
+        cycle_limit = 400_000;
+        test_missing_tail_room();
+      end
       "overlength": begin
         cycle_limit = 20_000;
         test_overlength();

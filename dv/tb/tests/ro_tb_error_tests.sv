@@ -15,6 +15,8 @@ localparam int HeldTailRounds = HeldTailSmall ? 200 : 16;
 localparam int HeldTailDecisive = 4;
 localparam int HeldTailLongest = HeldTailSmall ? MAX_PKT_LEN : 2;
 localparam int HeldTailCreditHold = 80;
+localparam int RoomRounds = 40;
+localparam int RoomDecisive = 4;
 // single-bit faults are placed while at least this many flits are stored
 localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -85,6 +87,34 @@ task automatic test_missing_tail();
     wait_drain();
   end
   for (int i = 0; i < 4; i++) check_log_entry(ERR_MISSING_TAIL, 1 + i % 2);
+  check_counters();
+endtask
+
+// Behind a held link the buffer fills until heads are refused. A packet without a tail and a
+// head behind it are then queued and the link is released after a random delay. Each head is
+// taken once MAX_PKT_LEN entries are free and the reads then free one entry a cycle, so the
+// room check of the head after the missing tail falls near its limit. The model counts the
+// checks that the reads of one cycle either way would decide differently.
+task automatic test_missing_tail_room();
+  tb_packet packet;
+  xbar.gap_percent = 0;
+  for (int round = 0; round < RoomRounds && sb.model.decisive_room_checks() < RoomDecisive;
+       round++) begin
+    fill_buffer(1, 2, 1);
+    packet = xbar.new_packet(3, random_range(1, MAX_PKT_LEN - 1));
+    packet.has_tail = 1'b0;
+    xbar.queue_packet(packet);
+    xbar.send(0, random_range(1, MAX_PKT_LEN));
+    wait_cycles(random_range(0, 8));
+    rx.hold = 1'b0;
+    wait_drain();
+  end
+  $display("MEASURE missing_tail_room %0d room checks, %0d discards, %0d decisive",
+           sb.model.room_checks_made(), sb.model.room_check_discards(),
+           sb.model.decisive_room_checks());
+  if (sb.model.decisive_room_checks() < RoomDecisive)
+    ctx.error($sformatf("%0d decisive room checks, %0d wanted", sb.model.decisive_room_checks(),
+                        RoomDecisive));
   check_counters();
 endtask
 
