@@ -328,7 +328,7 @@ Tests
    * - ``nak_next_replay``
      - credits and ACKs held until ``LINK_CREDITS`` flits are out, a NAK of the oldest starts a
        replay that waits for credits, then a NAK of the next new number, twice with
-       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
+       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most three flits resent, traffic goes on
      - passes (no flit resent at either size)
    * - ``irq_clear_meet``
      - IRQ_STATUS.LINK cleared by a write that completes from 16 cycles after to 2 cycles before

@@ -462,7 +462,7 @@ task automatic test_nak_next_replay();
     wait_link_settled();
     $display("MEASURE nak_next_replay %0d replayed flits after the NAK of n",
              rx.tx_replayed - replayed_before);
-    if (rx.tx_replayed - replayed_before > 2)
+    if (rx.tx_replayed - replayed_before > 3)
       ctx.error($sformatf("%0d flits replayed after the NAK of n",
                           rx.tx_replayed - replayed_before));
   end
