@@ -21,7 +21,8 @@ The testbench also checks the link on its own, independently of the reference mo
 * inside a packet the link idles no more than two cycles in a row while the next flit has been
   stored and a credit and a replay slot have been free for 5 cycles, unless a replay may run;
 * each flow's packets arrive at the receiver in order with the data, length, head, tail and
-  stomp marks that its crossbar transfers call for;
+  stomp marks that its crossbar transfers call for, except the packets that the reference model
+  finds discarded for space at their room check;
 * ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits and its own cap
   within the timing of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
@@ -175,11 +176,15 @@ Tests
      - behind a held link the buffer fills until heads are refused, then a packet without a tail
        and a head behind it are queued and the link is released after 0 to 8 cycles, up to 40
        rounds. At least 4 room checks of the head after the missing tail must be decisive, that
-       is, decided the other way by the reads of one cycle earlier or later. Full size only,
-       because the scoreboard does not follow a packet discarded for space
-     - passes at full size, 4 decisive checks of 4, all admitted (seeds 1 and 2). At the proof
-       size the first round discards the head for space and the run waits for that packet
-       until its cycle budget ends
+       is, decided the other way by the reads of one cycle earlier or later
+     - passes (seeds 1 and 2). At full size 4 checks of 4 are decisive and all admitted. At the
+       proof size 10 and 12 of 14 and 16 checks discard the head for space
+   * - ``missing_tail_dropped``
+     - as ``missing_tail_room``, but the head after the missing tail has no tail of its own and a
+       third packet follows it, and credits return in 20 % of the cycles. At least 4 third heads
+       must end a packet that its room check discarded, so they count as missing tails without
+       a stomp flit and reach the scheduler 2 cycles after their transfer
+     - passes at both sizes, 4 such heads and 8 discards
    * - ``overlength``
      - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1
      - passes

@@ -16,8 +16,8 @@ applies the parity, head-less, missing-tail, over-length and xoff discard rules.
 packet carries the expected link content of every flit. Its head transferred in cycle t arrives
 at the scheduler in cycle a = t + 2 + h, or a = t + 3 + h when the head ends an open packet with
 an added stomp flit. h is the number of cycles between t and a in which ``xbar_ready`` is low
-while a packet is open, other than the cycle after a missing tail. Each such cycle is a held
-write of the head or of a flit ahead of it. The arrival is fixed one cycle
+while a packet is open, other than the cycle in which the added stomp flit is written. Each such
+cycle is a held write of the head or of a flit ahead of it. The arrival is fixed one cycle
 before it takes effect, in time for the scheduler, which runs three cycles behind the ports.
 
 After a tail, each cycle of the run that the specification defines may hide a held write. The
@@ -113,11 +113,9 @@ possible.
      - no flit without a credit, no new flit with ``REPLAY_DEPTH`` flits unacknowledged, and
        returns that never exceed ``LINK_CREDITS``
    * - ``xbar_ready``
-     - high while a stored packet has been open for 2 cycles, except for up to ``BANK_DEPTH`` + 2
-       cycles in a row with at most ``BANK_DEPTH`` + 2 entries free, and high while at least
-       ``MAX_PKT_LEN`` + 1 entries are free, counting only entries read 5 or more cycles earlier.
-       A low run that starts after a transfer may be a held write and is exempt from the second
-       rule for up to ``BANK_DEPTH`` + 2 cycles while at most ``BANK_DEPTH`` + 2 entries are free
+     - high while a packet is open, and high while at least ``MAX_PKT_LEN`` entries are free,
+       counting the entries read up to two cycles earlier, except in the cycle that writes an
+       added stomp flit and during a held write (see "Ready check")
    * - Latency
      - exactly 6 cycles for a head at an idle port, unless a replay ran after its transfer
    * - ``xbar_xoff``
@@ -161,6 +159,58 @@ is admitted. The outcome is open only when a drained rest can be freed on either
 cycle. Either count of ``discard_nospace`` is then accepted, and the model discards the packet.
 The model reports how many checks the reads of one cycle earlier or later would decide the
 other way, and ``missing_tail_room`` needs four of them.
+
+The check is made 4 cycles after the head, once the reads it counts are on the link. The
+testbench takes every discard for space from the model, removes that packet from the packets
+it expects on the link and adds it to ``discard_nospace``, which may then read one lower where
+the model accepts either count.
+
+A second head can end a packet whose own room check discards it, when it follows a missing-tail
+head before the rest of that packet. The port has then already discarded the first packet, so
+the second head is a head during a dropped rest. It counts in ``missing_tail``, no stomp flit
+is written or counted in ``flit_in`` and ``pkt_in``, and it needs ``MAX_PKT_LEN`` free entries
+by its own check. It reaches the scheduler in t + 2 + h, and a low ``xbar_ready`` in the cycle
+after it is a held write. Until the first check is made, the model treats the second head as
+one after a missing tail with a stomp flit, and it moves the arrival one cycle earlier, or keeps
+it when that cycle was low, once the first packet is discarded. Both checks are known before
+the scheduler reaches the arrival. ``missing_tail_dropped`` reaches this case.
+
+Ready check
+~~~~~~~~~~~
+
+``xbar_ready`` of cycle c is judged 5 cycles later, when the reads up to c-2 are on the link and
+every head transferred before c has had its room check. The free entries are ``BUF_FLITS`` less
+every flit transferred up to c-1 (added stomp flits included, packets discarded for space
+excluded), plus the entries read up to c-2. A drained rest counts as freed at the latest cycle
+the specification allows. A packet counts as open from the cycle after its head to the cycle of
+its tail, also while its rest is discarded at intake.
+
+A low ``xbar_ready`` is accepted in the following cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Condition
+   * - stomp flit
+     - the cycle after a missing tail whose added stomp flit is written
+   * - held write while a packet is open
+     - at most ``BANK_DEPTH`` + 2 cycles in a row with at most ``BANK_DEPTH`` + 2 entries free
+   * - no packet open
+     - fewer than ``MAX_PKT_LEN`` entries free
+   * - possible held write after a tail
+     - a low run that starts right after a transfer, with no packet open, within the limits of a
+       held write above
+
+The ports show a held write only while a packet is open. After a tail a held write of an
+earlier flit looks like a lack of room, so the last case is accepted whatever the free count,
+within the limits the specification gives for a held write (every free entry in the bank being
+read, at most ``BANK_DEPTH`` cycles in a row). The two added cycles and entries cover the
+register stage of ``xbar_ready`` and the owed writes, which the count takes as stored. At the
+full size ``BANK_DEPTH`` + 2 is 258, above ``MAX_PKT_LEN``, so there a low run of up to 258
+cycles after a transfer is not held to the free-entry rule. At the proof size the free-entry
+rule is exact: counting the reads up to c-1 instead of c-2 makes ``random``, ``held_tail`` and
+``missing_tail_room`` fail with seed 1.
 
 Early ends
 ~~~~~~~~~~

@@ -12,6 +12,8 @@ package ro_ref_pkg;
   localparam int CUT_THROUGH_MIN = 5;
   localparam int IDLE_LATENCY = 6;
   localparam int CREDIT_LOOP = 5;
+  localparam int READY_READ_LAG = 2;
+  localparam int READY_JUDGE_LAG = 5;
   localparam int RESET_HOLD = 2;
   localparam int QUIET_CYCLES = 8;
   localparam int EVENT_WINDOW = 8;
@@ -222,6 +224,10 @@ package ro_ref_pkg;
     int window;
     bit window_tested;
     int phi_repair;
+    // the packet that this head ended while its own room check was pending
+    ro_ref_packet closes;
+    bit low_after_head;
+    bit space_discarded;
     ref_flit_t flits[$];
 
     function new(int packet_id, int packet_flow, int transfer_cycle, int lead);
@@ -245,6 +251,9 @@ package ro_ref_pkg;
       this.window = 0;
       this.window_tested = 0;
       this.phi_repair = 0;
+      this.closes = null;
+      this.low_after_head = 0;
+      this.space_discarded = 0;
     endfunction
 
     function int latest_arrival();
@@ -272,6 +281,20 @@ package ro_ref_pkg;
           complete ? "" : ", open"
       );
     endfunction
+  endclass
+
+  // what the port knew of its intake in one cycle, judged once the reads and room checks are known
+  class ro_ref_ready_record;
+    int cycle;
+    bit ready;
+    int stored;
+    bit open;
+    int low_run;
+    bit after_transfer;
+    bit repair;
+    ro_ref_packet repaired;
+    ro_ref_packet pending[$];
+    int pending_flits[$];
   endclass
 
   // One EBRR state. Several are kept side by side while an order-free quantum write, a
@@ -639,6 +662,8 @@ package ro_ref_pkg;
     int resets;
     int reset_cycle;
     int repair_cycle;
+    ro_ref_packet repair_closed;
+    ro_ref_ready_record ready_records[$];
     int ready_low_run;
     bit low_after_transfer;
     int last_transfer;
@@ -690,6 +715,12 @@ package ro_ref_pkg;
     int room_checks;
     int room_discards;
     int room_decisive;
+    int dropped_repairs;
+    int ready_lows;
+    int ready_lows_held;
+    int space_discard_flows[$];
+    int space_discard_heads[$];
+    bit space_discard_doubts[$];
 
     // early ends
     bit fault_injection;
@@ -852,6 +883,10 @@ package ro_ref_pkg;
       room_checks = 0;
       room_discards = 0;
       room_decisive = 0;
+      dropped_repairs = 0;
+      ready_lows = 0;
+      ready_lows_held = 0;
+      repair_closed = null;
       held_writes = 0;
       delayed_heads = 0;
       last_tail = NEVER;
@@ -969,6 +1004,10 @@ package ro_ref_pkg;
       last_damaged   = null;
       free_events.delete();
       freed_settled = 0;
+      ready_records.delete();
+      space_discard_flows.delete();
+      space_discard_heads.delete();
+      space_discard_doubts.delete();
       xoff_doubt.delete();
       last_ready_low = NEVER;
       starve_run = 0;
@@ -1079,6 +1118,7 @@ package ro_ref_pkg;
       follow_replay();
       follow_stall();
       decide_nospace();
+      judge_ready();
       start_backlog();
       while (sched_next <= now - TAIL_READ_LEAD) begin
         schedule(sched_next);
@@ -1149,6 +1189,7 @@ package ro_ref_pkg;
       ref_flit_t stored;
       bit added_tail = 0;
       bit added_stomp = 0;
+      ro_ref_packet closed = null;
 
       stored.data = flit.data;
       stored.head = flit.head;
@@ -1179,10 +1220,12 @@ package ro_ref_pkg;
           closing.xfer_cycle = now;
           note(1, $sformatf("missing tail closes %s", open_packet.describe()));
           count_event(CNT_MISSING_TAIL, now);
+          closed = open_packet;
           store_flit(open_packet, closing);
-          added_tail   = 1;
-          added_stomp  = 1;
-          repair_cycle = now;
+          added_tail    = 1;
+          added_stomp   = 1;
+          repair_cycle  = now;
+          repair_closed = closed;
         end else if (discard_rest) begin
           note(1, "head ends the discard of the previous packet, missing tail may be counted");
           counter_high[CNT_MISSING_TAIL]++;
@@ -1202,6 +1245,7 @@ package ro_ref_pkg;
         end
 
         open_packet = new(next_id++, flow, now, ARRIVAL_LEAD + added_stomp);
+        if (closed != null && closed.uncertain) open_packet.closes = closed;
         placing.push_back(open_packet);
         recent_heads.push_back(open_packet);
         if (added_tail) begin
@@ -1305,12 +1349,15 @@ package ro_ref_pkg;
     // a missing tail, where the added flit is written. A run of lows after a tail leaves a window
     // of later cycles, which the scheduler splits on.
     function void place_arrivals(tm_sample_t s);
-      bit held = !s.xbar_ready && open_packet != null && now != repair_cycle + 1;
+      bit repairing = stomp_write_cycle(now);
+      bit held = !s.xbar_ready && open_packet != null && !repairing;
       bit low_after_tail = !s.xbar_ready && open_packet == null && last_tail == now - 1 &&
-          now != repair_cycle + 1;
+          !repairing;
       bit tail_now = s.xbar_valid && s.xbar_ready && s.xbar_flit.tail && !s.xbar_flit.head;
       ro_ref_packet kept[$];
       if (held) held_writes++;
+      if (repairing && !s.xbar_ready && open_packet != null && open_packet.closes != null)
+        open_packet.low_after_head = 1;
 
       // heads that may not be at the scheduler when a tail was transferred last cycle
       while (recent_heads.size() != 0 && recent_heads[0].placed &&
@@ -1329,7 +1376,7 @@ package ro_ref_pkg;
       // packet open and, after the head of a packet of two or more flits, the lows while that
       // packet is open, because xbar_ready shows a held write only once a second write is owed.
       if (window_heads.size() != 0) begin
-        bit low = !s.xbar_ready && now != repair_cycle + 1;
+        bit low = !s.xbar_ready && !repairing;
         bit next_head = s.xbar_valid && s.xbar_ready && s.xbar_flit.head && !s.xbar_flit.tail;
         if (!window_after_head && open_packet == null && next_head) begin
           window_after_head = 1;
@@ -1393,36 +1440,65 @@ package ro_ref_pkg;
                         packet.describe(), kind));
     endfunction
 
-    // xbar_ready must be high while a stored packet is open, and while the buffer surely has
-    // room for a whole packet. Entries count as free only 5 cycles after their read.
+    // The cycle after a missing tail writes the added stomp flit, unless the packet that the
+    // head ended was itself discarded for space. That is known only from the room check, so
+    // until then the cycle is taken as a stomp write and the head is corrected later.
+    function bit stomp_write_cycle(int cycle);
+      return cycle == repair_cycle + 1 && (repair_closed == null || !repair_closed.space_discarded);
+    endfunction
+
+    // intake state of this cycle, judged by judge_ready once the reads up to it are on the link
     function void check_ready(tm_sample_t s);
-      int used;
+      ro_ref_ready_record record;
       ready_low_run = s.xbar_ready ? 0 : ready_low_run + 1;
       if (ready_low_run == 1) low_after_transfer = last_transfer == now - 1;
-      if (s.xbar_ready || now < reset_cycle + RESET_HOLD + 4) return;
-      // the intake writes the added stomp flit in the cycle after the new head
-      if (now == repair_cycle + 1) return;
-      used = int'(stored_total - reads_until(now - CREDIT_LOOP));
-      foreach (pending_nospace[k]) used += pending_nospace[k].flits.size();
+      if (now < reset_cycle + RESET_HOLD + 4) return;
+      record = new();
+      record.cycle = now;
+      record.ready = s.xbar_ready;
+      record.stored = stored_total;
+      record.open = open_packet != null || discard_rest;
+      record.low_run = ready_low_run;
+      record.after_transfer = low_after_transfer;
+      record.repair = now == repair_cycle + 1;
+      record.repaired = repair_closed;
+      foreach (pending_nospace[k]) begin
+        record.pending.push_back(pending_nospace[k]);
+        record.pending_flits.push_back(pending_nospace[k].flits.size());
+      end
+      ready_records.push_back(record);
+    endfunction
 
-      // a write held back by the read bank needs every free entry in that bank
-      if (open_packet != null && !open_packet.uncertain && now >= open_packet.head_cycle + 2 &&
-          !open_packet.started && open_packet.link_end < 0 &&
-          (BUF_FLITS - used > BANK_DEPTH + HELD_WRITE_SLACK ||
-           ready_low_run > BANK_DEPTH + HELD_WRITE_SLACK))
-        fail($sformatf(
-             "xbar_ready low for %0d cycles while %s is open, %0d entries free",
-             ready_low_run,
-             open_packet.describe(),
-             BUF_FLITS - used
-             ));
-      // two owed writes keep xbar_ready low whatever the free count, so a held write after a
-      // transfer may do so while its bank holds every free entry
-      if (low_after_transfer && ready_low_run <= BANK_DEPTH + HELD_WRITE_SLACK &&
-          BUF_FLITS - used <= BANK_DEPTH + HELD_WRITE_SLACK)
-        return;
-      if (BUF_FLITS - used >= MAX_PKT_LEN + 1)
-        fail($sformatf("xbar_ready low with at least %0d free entries", BUF_FLITS - used));
+    // xbar_ready in cycle c counts the entries read up to c-2 and every flit transferred up to
+    // c-1. Two owed writes keep it low: the stomp flit in the cycle after a missing tail, or a
+    // held write of at most BANK_DEPTH cycles while the read bank holds every free entry.
+    function void judge_ready();
+      while (ready_records.size() != 0 && ready_records[0].cycle <= now - READY_JUDGE_LAG) begin
+        ro_ref_ready_record record = ready_records.pop_front();
+        int c = record.cycle;
+        int used = record.stored - reads_until(c - READY_READ_LAG);
+        int free;
+        bit held_fits;
+        foreach (record.pending[k]) if (record.pending[k].admitted) used += record.pending_flits[k];
+        free = BUF_FLITS - used;
+        if (record.ready) continue;
+        ready_lows++;
+        if (record.repair && (record.repaired == null || !record.repaired.space_discarded)) continue;
+        held_fits = free <= BANK_DEPTH + HELD_WRITE_SLACK &&
+            record.low_run <= BANK_DEPTH + HELD_WRITE_SLACK;
+        if (free >= MAX_PKT_LEN || record.open) ready_lows_held++;
+
+        // an open packet owes fewer than two writes unless one is held
+        if (record.open && !held_fits)
+          fail($sformatf(
+               "xbar_ready low in cycle %0d for %0d cycles while a packet is open, %0d entries free",
+               c,
+               record.low_run,
+               free
+               ));
+        else if (!record.open && free >= MAX_PKT_LEN && !(record.after_transfer && held_fits))
+          fail($sformatf("xbar_ready low in cycle %0d with %0d free entries", c, free));
+      end
     endfunction
 
     // A head that follows a missing tail, or the dropped rest of a packet, needs room for a
@@ -1465,6 +1541,12 @@ package ro_ref_pkg;
           else irq_event(IRQ_INGRESS, t);
           discarded_packets++;
           room_discards++;
+          packet.space_discarded = 1;
+          space_discard_flows.push_back(packet.flow);
+          space_discard_heads.push_back(t);
+          space_discard_doubts.push_back(doubtful);
+          foreach (pending_nospace[k])
+          if (pending_nospace[k].closes == packet) drop_repair(pending_nospace[k]);
           if (open_packet == packet) begin
             open_packet  = null;
             discard_rest = 1;
@@ -1481,6 +1563,22 @@ package ro_ref_pkg;
         flow_backlog[packet.flow]++;
         if (flow_backlog[packet.flow] == 1) grfb_start(packet.flow);
       end
+    endfunction
+
+    // The packet that this head ended was discarded for space, so no stomp flit was written.
+    // The head reaches the scheduler 2 cycles after its transfer, and a low xbar_ready in the
+    // cycle after it was a held write.
+    function void drop_repair(ro_ref_packet packet);
+      int at;
+      dropped_repairs++;
+      note(1, $sformatf("%s ended a packet discarded for space, no stomp flit", packet.describe()));
+      packet.earliest_arrival--;
+      if (now > packet.head_cycle && !packet.low_after_head) packet.arrival_cycle--;
+      if (packet.placed || packet.arrival_cycle > now + 1) return;
+      at = -1;
+      foreach (placing[k]) if (placing[k] == packet) at = k;
+      if (at >= 0) placing.delete(at);
+      packet.placed = 1;
     endfunction
 
     // entries freed up to a cycle: link reads, and drained rests taken at their latest or
@@ -3263,6 +3361,19 @@ package ro_ref_pkg;
       return room_discards;
     endfunction
 
+    function int dropped_repair_heads();
+      return dropped_repairs;
+    endfunction
+
+    // discards for space in the order decided, for the testbench
+    function bit next_space_discard(output int flow, output int head_cycle, output bit doubtful);
+      if (space_discard_flows.size() == 0) return 0;
+      flow = space_discard_flows.pop_front();
+      head_cycle = space_discard_heads.pop_front();
+      doubtful = space_discard_doubts.pop_front();
+      return 1;
+    endfunction
+
     function int decisive_room_checks();
       return room_decisive;
     endfunction
@@ -3348,6 +3459,9 @@ package ro_ref_pkg;
                delayed_heads);
       $display("ro_ref_model: %0d room checks after an open or dropped packet, %0d discards, %0d decisive",
                room_checks, room_discards, room_decisive);
+      $display("ro_ref_model: %0d heads ended a packet discarded for space", dropped_repairs);
+      $display("ro_ref_model: %0d cycles with xbar_ready low, %0d of them taken as held writes",
+               ready_lows, ready_lows_held);
       $display(
           "ro_ref_model: heads next to a tail, before/same/after: %0d/%0d/%0d, %0d/%0d/%0d decisive",
           tail_case_heads[TAIL_CASE_BEFORE], tail_case_heads[TAIL_CASE_SAME],

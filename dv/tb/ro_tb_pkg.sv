@@ -42,6 +42,7 @@ package ro_tb_pkg;
   localparam int CntStompSent = 4;
   localparam int CntDiscardXoff = 5;
   localparam int CntDiscardHeadless = 6;
+  localparam int CntDiscardNospace = 8;
   localparam int CntParityError = 9;
   localparam int CntOverlength = 10;
   localparam int CntMissingTail = 11;
@@ -154,6 +155,8 @@ package ro_tb_pkg;
     bit stomp[$];
     longint arrival[$];
     bit complete;
+    // ended by a missing tail, so its last flit is the added stomp flit
+    bit repaired;
     // a parity error leaves the flits from here on open: stomp may be set and the packet may end early
     int loose_from = -1;
     longint overlength_cycle = -1;

@@ -166,7 +166,10 @@ module ro_tm_tb;
       end
       ctx.cycle++;
       ctx.port = take_sample();
-      if (sb.model_on) sb.model.sample(cycle_t'(ctx.cycle), ctx.port);
+      if (sb.model_on) begin
+        sb.model.sample(cycle_t'(ctx.cycle), ctx.port);
+        sb.follow_space_discards();
+      end
 
       xbar.note_xoff(rst_n ? xbar_xoff : '0);
       if (!rst_n) begin
@@ -341,6 +344,10 @@ module ro_tm_tb;
       "missing_tail_room": begin
         cycle_limit = 400_000;
         test_missing_tail_room();
+      end
+      "missing_tail_dropped": begin
+        cycle_limit = 400_000;
+        test_missing_tail_dropped();
       end
       "overlength": begin
         cycle_limit = 20_000;

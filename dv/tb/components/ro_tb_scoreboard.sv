@@ -209,6 +209,7 @@ class tb_scoreboard;
           intake_expect.arrival.push_back(ctx.cycle);
           intake_expect.stomp.push_back(1'b1);
           intake_expect.complete = 1'b1;
+          intake_expect.repaired = 1'b1;
           note_stored(intake_expect.flow, intake_expect.data.size());
         end
       end
@@ -266,6 +267,47 @@ class tb_scoreboard;
       intake_expect.complete = 1'b1;
       intake_drop = 1'b1;
       note_stored(intake_expect.flow, intake_expect.data.size());
+    end
+  endfunction
+
+  // packets that the reference model finds discarded for space at their room check
+  function void follow_space_discards();
+    int flow;
+    int head_cycle;
+    bit doubtful;
+    while (model.next_space_discard(flow, head_cycle, doubtful))
+      drop_for_space(flow, longint'(head_cycle), doubtful);
+  endfunction
+
+  function void drop_for_space(int flow, longint head_cycle, bit doubtful);
+    tb_expect dropped;
+    int at = NoPacket;
+    int stored;
+    expected_count[CntDiscardNospace]++;
+    if (doubtful) count_slack[CntDiscardNospace]++;
+    foreach (expect_queue[flow][k]) if (expect_queue[flow][k].head_cycle == head_cycle) at = k;
+    if (at == NoPacket) begin
+      ctx.error($sformatf("packet of flow %0d with its head at %0d discarded for space is not expected",
+                          flow, head_cycle));
+      return;
+    end
+    dropped = expect_queue[flow][at];
+    expect_queue[flow].delete(at);
+    expect_outstanding--;
+    if (flow_backlog[flow] > 0) flow_backlog[flow]--;
+
+    // nothing of it was stored
+    stored = dropped.data.size() - int'(dropped.repaired);
+    expected_count[CntFlitIn] -= longint'(stored);
+    if (dropped.complete && !dropped.repaired) expected_count[CntPktIn]--;
+    if (dropped.loose_from >= 0) expected_count[CntParityError]--;
+    if (dropped.overlength_cycle >= 0) expected_count[CntOverlength]--;
+    if (dropped.complete) note_stored(flow, -dropped.data.size());
+    if (ctx.verbose)
+      $display("%0d flow %0d packet %0d discarded for space", ctx.cycle, flow, dropped.serial);
+    if (intake_expect == dropped) begin
+      intake_expect = null;
+      intake_drop = 1'b1;
     end
   endfunction
 

@@ -17,6 +17,9 @@ localparam int HeldTailLongest = HeldTailSmall ? MAX_PKT_LEN : 2;
 localparam int HeldTailCreditHold = 80;
 localparam int RoomRounds = 40;
 localparam int RoomDecisive = 4;
+localparam int DroppedRepairs = 4;
+// credits return at below the link rate, so the first packet outgrows the room of the second head
+localparam int DroppedCreditHold = 80;
 // single-bit faults are placed while at least this many flits are stored
 localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
@@ -115,6 +118,33 @@ task automatic test_missing_tail_room();
   if (sb.model.decisive_room_checks() < RoomDecisive)
     ctx.error($sformatf("%0d decisive room checks, %0d wanted", sb.model.decisive_room_checks(),
                         RoomDecisive));
+  check_counters();
+endtask
+
+// As in missing_tail_room, but the head after the missing tail has no tail of its own and a
+// third head follows it. When the room check discards the second packet, the third head ends a
+// dropped packet and must reach the scheduler without a stomp flit ahead of it.
+task automatic test_missing_tail_dropped();
+  tb_packet packet;
+  xbar.gap_percent = 0;
+  for (int round = 0; round < RoomRounds && sb.model.dropped_repair_heads() < DroppedRepairs;
+       round++) begin
+    fill_buffer(1, 2, 1);
+    packet = xbar.new_packet(3, random_range(1, MAX_PKT_LEN - 1));
+    packet.has_tail = 1'b0;
+    xbar.queue_packet(packet);
+    packet = xbar.new_packet(0, random_range(1, max_length(2)));
+    packet.has_tail = 1'b0;
+    xbar.queue_packet(packet);
+    xbar.send(1 + round % 2, random_range(1, MAX_PKT_LEN));
+    wait_cycles(random_range(0, 8));
+    drain_with_credit_gaps(DroppedCreditHold);
+  end
+  $display("MEASURE missing_tail_dropped %0d heads after a packet discarded for space, %0d discards",
+           sb.model.dropped_repair_heads(), sb.model.room_check_discards());
+  if (sb.model.dropped_repair_heads() < DroppedRepairs)
+    ctx.error($sformatf("%0d heads after a packet discarded for space, %0d wanted",
+                        sb.model.dropped_repair_heads(), DroppedRepairs));
   check_counters();
 endtask
 
