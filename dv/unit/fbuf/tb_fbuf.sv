@@ -3,6 +3,7 @@ module tb_fbuf;
 
   localparam int RAM_W = DATA_W + NUM_WORDS * ECC_W;
   localparam int CODE_W = WORD_W + ECC_W;
+  localparam int REPORT_PORTS = 1;
 
   typedef enum int {
     PHASE_LONE,
@@ -47,8 +48,8 @@ module tb_fbuf;
   logic guard_fbuf_stall_stomp;
   logic fbuf_egr_flit_valid_s5;
   buf_flit_t fbuf_egr_flit_s5;
-  logic fbuf_guard_err_valid;
-  err_report_t fbuf_guard_err;
+  logic [REPORT_PORTS-1:0] fbuf_guard_err_valid;
+  err_report_t [REPORT_PORTS-1:0] fbuf_guard_err;
   tm_events_t fbuf_events;
 
   ro_fbuf u_dut (
@@ -260,6 +261,10 @@ module tb_fbuf;
   int ecc_ends_after;
   int stall_ends;
   int aborts;
+  int pairs_seen;
+
+  // the buffer's reports of the current cycle
+  err_report_t cycle_reports[$];
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] data;
@@ -295,6 +300,45 @@ module tb_fbuf;
   task automatic fail(string message);
     errors++;
     $error("cycle %0d: %s", cycles, message);
+  endtask
+
+  // With a port for each kind, port 1 carries only the corrected report of a read.
+  task automatic collect_reports();
+    cycle_reports.delete();
+    for (int port = 0; port < REPORT_PORTS; port++) begin
+      if (fbuf_guard_err_valid[port]) begin
+        if (port == 1 && fbuf_guard_err[port].err_type != ERR_ECC_CORRECTED) begin
+          fail($sformatf("report type %0d on port 1", fbuf_guard_err[port].err_type));
+        end
+        cycle_reports.push_back(fbuf_guard_err[port]);
+      end
+    end
+  endtask
+
+  function automatic string report_text(err_report_t report);
+    return $sformatf("type %0d flow %0d info %0d", report.err_type, report.flow, report.info);
+  endfunction
+
+  // the reports of this cycle against the expected ones, in any order
+  task automatic check_reports(string what, err_report_t expected[$]);
+    err_report_t unmatched[$];
+    bit found;
+    unmatched = cycle_reports;
+    foreach (expected[index]) begin
+      found = 1'b0;
+      foreach (unmatched[other]) begin
+        if (!found && unmatched[other] == expected[index]) begin
+          unmatched.delete(other);
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("%s: report %s missing", what, report_text(expected[index])));
+      end
+    end
+    foreach (unmatched[index]) begin
+      fail($sformatf("%s: unexpected report %s", what, report_text(unmatched[index])));
+    end
   endtask
 
   task automatic set_phase(phase_e next_phase);
@@ -542,7 +586,7 @@ module tb_fbuf;
            fbuf_egr_flit_s5.stomp
            ));
     end
-    if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
+    if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || cycle_reports.size() != 0) begin
       check_scrub_report();
     end
   endtask
@@ -551,6 +595,7 @@ module tb_fbuf;
   task automatic check_scrub_report();
     bit corrected;
     addr_t addr;
+    err_report_t expected[$];
     if (scrub_report_addr.size() == 0) begin
       fail("ECC report with no read and no scrub decision");
       return;
@@ -558,20 +603,21 @@ module tb_fbuf;
     corrected = scrub_report_corrected.pop_front();
     addr = scrub_report_addr.pop_front();
     scrub_reports++;
-    if (!fbuf_guard_err_valid || fbuf_events.ecc_corrected !== corrected ||
-        fbuf_events.ecc_uncorrectable !== !corrected || fbuf_guard_err.flow !== '0 ||
-        fbuf_guard_err.info !== 16'(addr) ||
-        fbuf_guard_err.err_type !== (corrected ? ERR_ECC_CORRECTED : ERR_ECC_UNCORRECTABLE)) begin
+    if (fbuf_events.ecc_corrected !== corrected || fbuf_events.ecc_uncorrectable !== !corrected) begin
       fail($sformatf(
-           "scrub report: events %0b %0b type %0d info %0d, expected corrected %0b at %0d",
+           "scrub report: events %0b %0b, expected corrected %0b at %0d",
            fbuf_events.ecc_corrected,
            fbuf_events.ecc_uncorrectable,
-           fbuf_guard_err.err_type,
-           fbuf_guard_err.info,
            corrected,
            addr
            ));
     end
+    expected.push_back('{
+        err_type: corrected ? ERR_ECC_CORRECTED : ERR_ECC_UNCORRECTABLE,
+        flow : '0,
+        info: 16'(addr)
+    });
+    check_reports("scrub report", expected);
   endtask
 
   // Scrub decisions are checked when they are taken, against the flit held at the address.
@@ -617,8 +663,10 @@ module tb_fbuf;
     int flit;
     bit expect_stomp;
     bit expect_tail;
+    err_report_t expected[$];
+    collect_reports();
     if (!fbuf_egr_flit_valid_s5) begin
-      if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid) begin
+      if (fbuf_events.ecc_corrected || fbuf_events.ecc_uncorrectable || cycle_reports.size() != 0) begin
         check_scrub_report();
       end
       return;
@@ -661,7 +709,7 @@ module tb_fbuf;
       marked_seen++;
     end
     if (!flit_single_error[flit] && !flit_double_error[flit] && (fbuf_events.ecc_corrected ||
-        fbuf_events.ecc_uncorrectable || fbuf_guard_err_valid)) begin
+        fbuf_events.ecc_uncorrectable || cycle_reports.size() != 0)) begin
       check_scrub_report();
       return;
     end
@@ -676,19 +724,27 @@ module tb_fbuf;
            flit_double_error[flit]
            ));
     end
+    // a flit with both kinds of error gives one report of each
     if (flit_single_error[flit] || flit_double_error[flit]) begin
-      if (!fbuf_guard_err_valid || fbuf_guard_err.flow !== flit_flow[flit] ||
-          fbuf_guard_err.info !== 16'(flit_addr[flit]) ||
-          fbuf_guard_err.err_type !== (flit_double_error[flit] ? ERR_ECC_UNCORRECTABLE
-                                                               : ERR_ECC_CORRECTED)) begin
-        fail($sformatf("flit %0d: wrong or missing ECC report", flit));
-      end
       if (flit_double_error[flit]) begin
-        double_seen++;
-      end else begin
-        single_seen++;
+        expected.push_back('{
+            err_type: ERR_ECC_UNCORRECTABLE,
+            flow : flit_flow[flit],
+            info: 16'(flit_addr[flit])
+        });
       end
-    end else if (fbuf_guard_err_valid) begin
+      if (flit_single_error[flit]) begin
+        expected.push_back('{
+            err_type: ERR_ECC_CORRECTED,
+            flow : flit_flow[flit],
+            info: 16'(flit_addr[flit])
+        });
+      end
+      check_reports($sformatf("flit %0d", flit), expected);
+      single_seen += int'(flit_single_error[flit]);
+      double_seen += int'(flit_double_error[flit]);
+      pairs_seen += int'(flit_single_error[flit] && flit_double_error[flit]);
+    end else if (cycle_reports.size() != 0) begin
       fail($sformatf("flit %0d: unexpected error report", flit));
     end
   endtask
@@ -1671,6 +1727,48 @@ module tb_fbuf;
     end
   endtask
 
+  // A stored flit with a single-bit error in one word and a double-bit error in another, once
+  // with the single-bit error in a check bit
+  task automatic run_ecc_pair();
+    int flits[$];
+    int flit;
+    int corrected_word;
+    int broken_word;
+    int pairs_before;
+    set_phase(PHASE_SCRIPT);
+    fixed_flow = NUM_FLOWS - 1;
+    fixed_length = 1;
+    pop_percent = 0;
+    pairs_before = pairs_seen;
+    for (int round = 0; round < 3; round++) begin
+      write_budget = 1;
+      write_all();
+      repeat (4) step();
+      flit = flit_data.size() - 1;
+      flits.push_back(flit);
+      corrected_word = pick(0, NUM_WORDS - 1);
+      broken_word = (corrected_word + pick(1, NUM_WORDS - 1)) % NUM_WORDS;
+      flit_single_error[flit] = 1'b1;
+      flit_double_error[flit] = 1'b1;
+      flip(flit_addr[flit], ram_bit(corrected_word, round == 2 ? WORD_W + pick(0, ECC_W - 1)
+                                                                : pick(0, WORD_W - 1)));
+      flip(flit_addr[flit], ram_bit(broken_word, 3));
+      flip(flit_addr[flit], ram_bit(broken_word, WORD_W + 2));
+    end
+    read_percent = 100;
+    pop_percent = 100;
+    repeat (MAX_PKT_LEN + 12) step();
+    foreach (flits[index]) begin
+      if (!flit_read[flits[index]]) begin
+        fail($sformatf("flit %0d with two faulty words not read", flits[index]));
+      end
+    end
+    if (pairs_seen - pairs_before != flits.size()) begin
+      fail($sformatf("%0d of %0d flits with two faulty words checked", pairs_seen - pairs_before,
+                     flits.size()));
+    end
+  endtask
+
   task automatic check_codec(logic [CODE_W-1:0] error, bit expect_corrected,
                              bit expect_uncorrectable);
     codec_received = {codec_check, codec_data} ^ error;
@@ -1779,6 +1877,9 @@ module tb_fbuf;
         run_scrub_rate();
         run_scrub_once();
       end
+      "fbuf_ecc_pair": begin
+        run_ecc_pair();
+      end
       "fbuf_review": begin
         run_queue_refill();
         run_stall_on_tail();
@@ -1848,6 +1949,7 @@ module tb_fbuf;
     end
     if (test != "fbuf_corner" && test != "fbuf_secded" && test != "fbuf_bank" &&
         test != "fbuf_stomp" && test != "fbuf_scrub" && test != "fbuf_review" &&
+        test != "fbuf_ecc_pair" &&
         (pop_empty_appended == 0 || pop_one_appended == 0 ||
                                   cut_through == 0 || next_cycle_reads == 0)) begin
       fail("same-cycle append and pop or cut-through not exercised");

@@ -4,6 +4,10 @@ module tb_ingress;
   localparam int CAP = 4;
   localparam int SHORT_LIMIT = 4;
   localparam int END_WINDOW = 2;
+  localparam int REPORT_PORTS = 1;
+  localparam err_type_e PORT_TYPE[5] = '{
+      ERR_MISSING_TAIL, ERR_OVERLENGTH, ERR_HEADLESS, ERR_XOFF_DISCARD, ERR_PARITY
+  };
   localparam tm_events_t INGRESS_EVENTS = '{
       flit_in: 1'b1,
       pkt_in: 1'b1,
@@ -50,8 +54,8 @@ module tb_ingress;
   logic ing_guard_pkt_in_valid_s1;
   pkt_in_t ing_guard_pkt_in_s1;
   count_t ing_guard_open_count;
-  logic ing_guard_err_valid;
-  err_report_t ing_guard_err;
+  logic [REPORT_PORTS-1:0] ing_guard_err_valid;
+  err_report_t [REPORT_PORTS-1:0] ing_guard_err;
   tm_events_t ing_events;
   logic csr_ing_cap_write_valid;
   flow_t csr_ing_cap_write_flow;
@@ -227,9 +231,7 @@ module tb_ingress;
         $error("event outside the ingress fields");
         errors++;
       end
-      if (ing_guard_err_valid) begin
-        reports.push_back(ing_guard_err);
-      end
+      collect_reports();
       count_flit_in += int'(ing_events.flit_in);
       count_pkt_in += int'(ing_events.pkt_in);
       count_parity += int'(ing_events.parity_error);
@@ -240,6 +242,19 @@ module tb_ingress;
       count_missing_tail += int'(ing_events.missing_tail);
     end
   end
+
+  // With one report port per type, a report must sit on the port of its type.
+  task automatic collect_reports();
+    for (int port = 0; port < REPORT_PORTS; port++) begin
+      if (ing_guard_err_valid[port]) begin
+        if (REPORT_PORTS > 1 && ing_guard_err[port].err_type != PORT_TYPE[port]) begin
+          $error("report %s on port %0d", ing_guard_err[port].err_type.name(), port);
+          errors++;
+        end
+        reports.push_back(ing_guard_err[port]);
+      end
+    end
+  endtask
 
   function automatic flow_t flow_of(input int number);
     return flow_t'(number % NUM_FLOWS);
@@ -1436,7 +1451,255 @@ module tb_ingress;
     write_cap(other, BUF_FLITS);
   endtask
 
+
+  // a flit whose parity check fails in one word
+  function automatic xbar_flit_t spoil(input xbar_flit_t flit, input int word);
+    flit.data[word*WORD_W+5] = ~flit.data[word*WORD_W+5];
+    return flit;
+  endfunction
+
+  function automatic err_report_t report_of(input err_type_e err_type, input flow_t flow,
+                                            input int info = 0);
+    return '{err_type: err_type, flow : flow, info: 16'(info)};
+  endfunction
+
+  function automatic string report_text(input err_report_t report);
+    return $sformatf("%s flow %0d info %0h", report.err_type.name(), report.flow, report.info);
+  endfunction
+
+  // every expected report once, in any order
+  task automatic check_report_set(input string name, input err_report_t expected[$]);
+    err_report_t unmatched[$];
+    err_report_t missing[$];
+    bit found;
+    unmatched = reports;
+    foreach (expected[i]) begin
+      found = 1'b0;
+      foreach (unmatched[j]) begin
+        if (!found && unmatched[j] == expected[i]) begin
+          unmatched.delete(j);
+          found = 1'b1;
+        end
+      end
+      if (!found) missing.push_back(expected[i]);
+    end
+    if (missing.size() != 0 || unmatched.size() != 0) begin
+      $error("%s: %0d reports, expected %0d", name, reports.size(), expected.size());
+      foreach (missing[i]) $display("  missing %s", report_text(missing[i]));
+      foreach (unmatched[i]) $display("  unexpected %s", report_text(unmatched[i]));
+      errors++;
+    end
+    reports.delete();
+  endtask
+
+  task automatic check_events(input string name, input int parity, input int overlength,
+                              input int missing, input int xoff, input int headless);
+    check_count({name, ": parity errors"}, count_parity, parity);
+    check_count({name, ": over-length"}, count_overlength, overlength);
+    check_count({name, ": missing tails"}, count_missing_tail, missing);
+    check_count({name, ": xoff discards"}, count_xoff, xoff);
+    check_count({name, ": headless discards"}, count_headless, headless);
+  endtask
+
+  function automatic void clear_event_counts();
+    count_parity = 0;
+    count_overlength = 0;
+    count_missing_tail = 0;
+    count_xoff = 0;
+    count_headless = 0;
+  endfunction
+
+  // flits sent back to back, the expected writes queued by the caller
+  task automatic send_run(input xbar_flit_t flits[$]);
+    int stalls;
+    stalls = stall_cycles;
+    foreach (flits[i]) send(flits[i]);
+    idle(0);
+    check_count("stalls in a back-to-back run", stall_cycles - stalls, 0);
+  endtask
+
+  // xoff of a flow held by a cap of zero, past the lag
+  task automatic hold_flow(input flow_t flow);
+    write_cap(flow, 0);
+    wait_xoff(flow);
+    repeat (XOFF_LAG + 1) @(negedge clk);
+  endtask
+
+  // The last two stored flits of an over-length packet fail parity at the reset limit, the
+  // second being the cut flit: one over-length and two parity reports.
+  task automatic test_report_cut();
+    xbar_flit_t flits[$];
+    xbar_flit_t flit;
+    err_report_t expected[$];
+    flow_t flow;
+    flow = flow_of(0);
+    clear_event_counts();
+    cfg.max_pkt_len = len_t'(MAX_PKT_LEN);
+    for (int i = 0; i < MAX_PKT_LEN + 3; i++) begin
+      flit = make_flit(flow, i == 0, i == MAX_PKT_LEN + 2);
+      if (i != 0) flit.flow = flow_t'($urandom);
+      if (i == MAX_PKT_LEN - 2) flit = spoil(flit, 1);
+      if (i == MAX_PKT_LEN - 1) flit = spoil(flit, 3);
+      if (i < MAX_PKT_LEN) expected_writes.push_back(stored(flit, flow, i == MAX_PKT_LEN - 1));
+      flits.push_back(flit);
+    end
+    send_run(flits);
+    drain();
+    check_events("parity at the cut", 2, 1, 0, 0, 0);
+    expected = '{
+        report_of(ERR_OVERLENGTH, flow),
+        report_of(ERR_PARITY, flow, 4'b0010),
+        report_of(ERR_PARITY, flow, 4'b1000)
+    };
+    check_report_set("parity at the cut", expected);
+    release_all();
+  endtask
+
+  // A head right behind the cut flit is a missing tail without a stomp flit, and its own parity
+  // report follows that of the cut flit.
+  task automatic test_report_cut_head();
+    xbar_flit_t flits[$];
+    xbar_flit_t flit;
+    err_report_t expected[$];
+    flow_t flow;
+    flow_t next;
+    flow = flow_of(1);
+    next = flow_of(2);
+    clear_event_counts();
+    for (int i = 0; i < MAX_PKT_LEN; i++) begin
+      flit = make_flit(flow, i == 0, 1'b0);
+      if (i == MAX_PKT_LEN - 1) flit = spoil(flit, 0);
+      expected_writes.push_back(stored(flit, flow, i == MAX_PKT_LEN - 1));
+      flits.push_back(flit);
+    end
+    flit = spoil(make_flit(next, 1'b1, 1'b1), 2);
+    expected_writes.push_back(stored(flit, next));
+    flits.push_back(flit);
+    send_run(flits);
+    drain();
+    check_events("head behind the cut", 2, 1, 1, 0, 0);
+    expected = '{
+        report_of(ERR_OVERLENGTH, flow),
+        report_of(ERR_PARITY, flow, 4'b0001),
+        report_of(ERR_MISSING_TAIL, flow),
+        report_of(ERR_PARITY, next, 4'b0100)
+    };
+    check_report_set("head behind the cut", expected);
+    release_all();
+  endtask
+
+  // A head of a held flow closes an open packet whose last flit failed parity: a missing tail
+  // and an xoff discard beside that parity report, then a stored head that fails parity too.
+  task automatic test_report_xoff();
+    xbar_flit_t flits[$];
+    xbar_flit_t flit;
+    err_report_t expected[$];
+    flow_t flow;
+    flow_t held;
+    flow_t next;
+    flow = flow_of(1);
+    held = flow_of(2);
+    next = flow_of(3);
+    hold_flow(held);
+    clear_event_counts();
+    flit = make_flit(flow, 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    flit = spoil(make_flit(flow, 1'b0, 1'b0), 1);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    expected_writes.push_back(stomp_flit(flow));
+    flits.push_back(make_flit(held, 1'b1, 1'b1));
+    flit = spoil(make_flit(next, 1'b1, 1'b1), 3);
+    expected_writes.push_back(stored(flit, next));
+    flits.push_back(flit);
+    send_run(flits);
+    drain();
+    check_events("parity behind an xoff discard", 2, 0, 1, 1, 0);
+    expected = '{
+        report_of(ERR_PARITY, flow, 4'b0010),
+        report_of(ERR_MISSING_TAIL, flow),
+        report_of(ERR_XOFF_DISCARD, held),
+        report_of(ERR_PARITY, next, 4'b1000)
+    };
+    check_report_set("parity behind an xoff discard", expected);
+    write_cap(held, BUF_FLITS);
+    release_all();
+  endtask
+
+  // A head-less run starting in the cycle of a parity report, once alone and once behind a
+  // missing tail and an xoff discard, with a stored head that fails parity right after it.
+  task automatic test_report_headless();
+    xbar_flit_t flits[$];
+    xbar_flit_t flit;
+    err_report_t expected[$];
+    flow_t flow;
+    flow_t held;
+    flow_t stray;
+    flow_t next;
+    flow = flow_of(1);
+    held = flow_of(2);
+    stray = flow_of(3);
+    next = flow_of(0);
+
+    clear_event_counts();
+    flit = make_flit(flow, 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    flit = spoil(make_flit(flow, 1'b0, 1'b1), 2);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    flits.push_back(make_flit(stray, 1'b0, 1'b0));
+    flits.push_back(make_flit(stray, 1'b0, 1'b1));
+    flit = spoil(make_flit(next, 1'b1, 1'b1), 0);
+    expected_writes.push_back(stored(flit, next));
+    flits.push_back(flit);
+    send_run(flits);
+    drain();
+    check_events("head-less run beside parity", 2, 0, 0, 0, 2);
+    expected = '{
+        report_of(ERR_PARITY, flow, 4'b0100),
+        report_of(ERR_HEADLESS, stray),
+        report_of(ERR_PARITY, next, 4'b0001)
+    };
+    check_report_set("head-less run beside parity", expected);
+    release_all();
+
+    hold_flow(held);
+    clear_event_counts();
+    flits.delete();
+    flit = make_flit(flow, 1'b1, 1'b0);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    flit = spoil(make_flit(flow, 1'b0, 1'b0), 1);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+    expected_writes.push_back(stomp_flit(flow));
+    flits.push_back(make_flit(held, 1'b1, 1'b1));
+    flits.push_back(make_flit(stray, 1'b0, 1'b1));
+    flit = spoil(make_flit(next, 1'b1, 1'b1), 3);
+    expected_writes.push_back(stored(flit, next));
+    flits.push_back(flit);
+    send_run(flits);
+    drain();
+    check_events("head-less run behind an xoff discard", 2, 0, 1, 1, 1);
+    expected = '{
+        report_of(ERR_PARITY, flow, 4'b0010),
+        report_of(ERR_MISSING_TAIL, flow),
+        report_of(ERR_XOFF_DISCARD, held),
+        report_of(ERR_HEADLESS, stray),
+        report_of(ERR_PARITY, next, 4'b1000)
+    };
+    check_report_set("head-less run behind an xoff discard", expected);
+    write_cap(held, BUF_FLITS);
+    release_all();
+  endtask
+
   initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "ingress";
+    end
     clk = 1'b0;
     errors = 0;
     stall_percent = 0;
@@ -1473,48 +1736,59 @@ module tb_ingress;
     rst_n = 1'b1;
     @(negedge clk);
 
-    $display("%0t: basic", $time);
-    test_basic();
-    $display("%0t: parity", $time);
-    test_parity();
-    $display("%0t: headless", $time);
-    test_headless();
-    $display("%0t: missing_tail", $time);
-    test_missing_tail();
-    $display("%0t: overlength", $time);
-    test_overlength();
-    $display("%0t: xoff", $time);
-    test_xoff();
-    $display("%0t: same_cycle", $time);
-    test_same_cycle();
-    $display("%0t: backpressure", $time);
-    test_backpressure();
-    $display("%0t: cap_table", $time);
-    test_cap_table();
-    $display("%0t: cap_with_update", $time);
-    test_cap_with_update();
-    $display("%0t: tail_count", $time);
-    test_tail_count();
-    $display("%0t: write_stall", $time);
-    test_write_stall();
-    $display("%0t: cap_exact", $time);
-    test_cap_exact();
-    $display("%0t: abort", $time);
-    test_abort();
-    $display("%0t: abort_transfer", $time);
-    test_abort_transfer();
-    $display("%0t: count_ports", $time);
-    test_count_ports();
-    $display("%0t: cap_after_reset", $time);
-    test_cap_after_reset();
+    if (test == "ingress_reports") begin
+      $display("%0t: report_cut", $time);
+      test_report_cut();
+      $display("%0t: report_cut_head", $time);
+      test_report_cut_head();
+      $display("%0t: report_xoff", $time);
+      test_report_xoff();
+      $display("%0t: report_headless", $time);
+      test_report_headless();
+    end else begin
+      $display("%0t: basic", $time);
+      test_basic();
+      $display("%0t: parity", $time);
+      test_parity();
+      $display("%0t: headless", $time);
+      test_headless();
+      $display("%0t: missing_tail", $time);
+      test_missing_tail();
+      $display("%0t: overlength", $time);
+      test_overlength();
+      $display("%0t: xoff", $time);
+      test_xoff();
+      $display("%0t: same_cycle", $time);
+      test_same_cycle();
+      $display("%0t: backpressure", $time);
+      test_backpressure();
+      $display("%0t: cap_table", $time);
+      test_cap_table();
+      $display("%0t: cap_with_update", $time);
+      test_cap_with_update();
+      $display("%0t: tail_count", $time);
+      test_tail_count();
+      $display("%0t: write_stall", $time);
+      test_write_stall();
+      $display("%0t: cap_exact", $time);
+      test_cap_exact();
+      $display("%0t: abort", $time);
+      test_abort();
+      $display("%0t: abort_transfer", $time);
+      test_abort_transfer();
+      $display("%0t: count_ports", $time);
+      test_count_ports();
+      $display("%0t: cap_after_reset", $time);
+      test_cap_after_reset();
+    end
 
     check_count("flit_in events", count_flit_in, write_total);
     check_count("free entries at the end", int'(fbuf_free_count), BUF_FLITS);
     $display("flits stored %0d, packets %0d", count_flit_in, count_pkt_in);
     if (errors == 0) begin
-      $display("TEST ingress PASSED");
+      $display("TEST %s PASSED", test);
     end else begin
-      $error("TEST ingress FAILED with %0d errors", errors);
+      $error("TEST %s FAILED with %0d errors", test, errors);
     end
     $finish;
   end
