@@ -38,9 +38,9 @@ module ro_ingress
     output pkt_in_t ing_guard_pkt_in_s1,
     output count_t  ing_guard_open_count,
 
-    output logic        ing_guard_err_valid,
-    output err_report_t ing_guard_err,
-    output tm_events_t  ing_events,
+    output logic        [NUM_ING_REPORTS-1:0] ing_guard_err_valid,
+    output err_report_t [NUM_ING_REPORTS-1:0] ing_guard_err,
+    output tm_events_t                        ing_events,
 
     input  logic   csr_ing_cap_write_valid,
     input  flow_t  csr_ing_cap_write_flow,
@@ -56,13 +56,6 @@ module ro_ingress
       (COUNT_BANK_FLOWS_FIT < NUM_FLOWS) ? COUNT_BANK_FLOWS_FIT : NUM_FLOWS;
   localparam int COUNT_BANKS = NUM_FLOWS / COUNT_BANK_FLOWS;
   localparam int COUNT_INDEX_W = $clog2(COUNT_BANK_FLOWS);
-
-  localparam int NUM_REPORTS = 5;
-  localparam int REPORT_MISSING_TAIL = 0;
-  localparam int REPORT_OVERLENGTH = 1;
-  localparam int REPORT_HEADLESS = 2;
-  localparam int REPORT_XOFF = 3;
-  localparam int REPORT_PARITY = 4;
 
   // a packet end and the abort of its cycle, applied to the flow count in the next cycle
   typedef struct packed {
@@ -214,14 +207,8 @@ module ro_ingress
 
   // events and reports
   tm_events_t events_d;
-  logic [NUM_REPORTS-1:0] report_raise;
-  logic [NUM_REPORTS-1:0] report_load;
-  logic [NUM_REPORTS-1:0] report_pick;
-  logic [NUM_REPORTS-1:0] report_pending_q;
-  logic [NUM_REPORTS-1:0] report_pending_d;
-  err_report_t report_new[NUM_REPORTS];
-  err_report_t report_slot_q[NUM_REPORTS];
-  err_report_t report_out;
+  logic [NUM_ING_REPORTS-1:0] report_raise;
+  err_report_t [NUM_ING_REPORTS-1:0] report_new;
 
   // An abort from the buffer closes the packet at intake: its later flits are dropped as if it
   // had been cut. A head already waiting in stage 1 belongs to the next packet, which stays.
@@ -833,71 +820,41 @@ module ro_ingress
     end
   end
 
-  // error reports
+  // error reports, one register per type
   always_comb begin
-    report_raise = '0;
-    report_raise[REPORT_MISSING_TAIL] = head_missing_tail;
-    report_raise[REPORT_OVERLENGTH] = flit_cut;
-    report_raise[REPORT_HEADLESS] = flit_headless && !headless_run_q;
-    report_raise[REPORT_XOFF] = head_drop_xoff;
-    report_raise[REPORT_PARITY] = parity_error_s1;
+    report_raise[ING_REPORT_PARITY] = parity_error_s1;
+    report_raise[ING_REPORT_MISSING_TAIL] = head_missing_tail;
+    report_raise[ING_REPORT_OVERLENGTH] = flit_cut;
+    report_raise[ING_REPORT_XOFF] = head_drop_xoff;
+    report_raise[ING_REPORT_HEADLESS] = flit_headless && !headless_run_q;
 
-    report_new[REPORT_MISSING_TAIL] = '{
-        err_type: ERR_MISSING_TAIL,
-        flow : intake_flow_q,
-        info: '0
-    };
-    report_new[REPORT_OVERLENGTH] = '{err_type: ERR_OVERLENGTH, flow : flit_flow, info: '0};
-    report_new[REPORT_HEADLESS] = '{err_type: ERR_HEADLESS, flow : xbar_flit.flow, info: '0};
-    report_new[REPORT_XOFF] = '{err_type: ERR_XOFF_DISCARD, flow : xbar_flit.flow, info: '0};
-    report_new[REPORT_PARITY] = '{
+    report_new[ING_REPORT_PARITY] = '{
         err_type: ERR_PARITY,
         flow : flit_s1.flow,
         info: 16'(parity_bad_s1)
     };
-  end
-
-  // Reports wait in one slot per type and leave one a cycle, rarest type first, so a storm of
-  // parity errors cannot hide a framing error. A report whose slot is still full is dropped.
-  always_comb begin
-    report_pick = '0;
-    report_out  = report_slot_q[0];
-    for (int slot = NUM_REPORTS - 1; slot >= 0; slot--) begin
-      if (report_pending_q[slot]) begin
-        report_pick = '0;
-        report_pick[slot] = 1'b1;
-        report_out = report_slot_q[slot];
-      end
-    end
-  end
-
-  assign report_load = report_raise & (~report_pending_q | report_pick);
-  assign report_pending_d = (report_pending_q & ~report_pick) | report_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_pending_q <= '0;
-    end else begin
-      report_pending_q <= report_pending_d;
-    end
-  end
-
-  for (genvar slot = 0; slot < NUM_REPORTS; slot++) begin : g_report_slot
-    always_ff @(posedge clk) begin
-      if (report_load[slot]) begin
-        report_slot_q[slot] <= report_new[slot];
-      end
-    end
+    report_new[ING_REPORT_MISSING_TAIL] = '{
+        err_type: ERR_MISSING_TAIL,
+        flow : intake_flow_q,
+        info: '0
+    };
+    report_new[ING_REPORT_OVERLENGTH] = '{err_type: ERR_OVERLENGTH, flow : flit_flow, info: '0};
+    report_new[ING_REPORT_XOFF] = '{err_type: ERR_XOFF_DISCARD, flow : xbar_flit.flow, info: '0};
+    report_new[ING_REPORT_HEADLESS] = '{err_type: ERR_HEADLESS, flow : xbar_flit.flow, info: '0};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_guard_err_valid <= 1'b0;
-      ing_guard_err <= '0;
+      ing_guard_err_valid <= '0;
     end else begin
-      ing_guard_err_valid <= |report_pending_q;
-      if (|report_pending_q) begin
-        ing_guard_err <= report_out;
+      ing_guard_err_valid <= report_raise;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int report = 0; report < NUM_ING_REPORTS; report++) begin
+      if (report_raise[report]) begin
+        ing_guard_err[report] <= report_new[report];
       end
     end
   end

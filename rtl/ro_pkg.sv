@@ -260,6 +260,19 @@ package ro_pkg;
     logic [15:0] info;
   } err_report_t;
 
+  // Report registers of the intake and the buffer, in the guard's rank order. Parity ranks first
+  // because its report is raised at the buffer write, for an older flit than the transfer reports
+  // of the same cycle.
+  localparam int NUM_ING_REPORTS = 5;
+  localparam int ING_REPORT_PARITY = 0;
+  localparam int ING_REPORT_MISSING_TAIL = 1;
+  localparam int ING_REPORT_OVERLENGTH = 2;
+  localparam int ING_REPORT_XOFF = 3;
+  localparam int ING_REPORT_HEADLESS = 4;
+  localparam int NUM_FBUF_REPORTS = 2;
+  localparam int FBUF_REPORT_UNCORRECTABLE = 0;
+  localparam int FBUF_REPORT_CORRECTED = 1;
+
   // interrupt status bits
   localparam int IRQ_ECC_CORRECTED = 0;
   localparam int IRQ_ECC_UNCORRECTABLE = 1;
