@@ -1,51 +1,51 @@
 module ro_fbuf
   import ro_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // the scrub interval is the only buffer setting
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csr_cfg_t    cfg,
+    input  csr_cfg_t                           cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        ing_fbuf_write_valid_s1,
+    input  logic                               ing_fbuf_write_valid_s1,
     // the flow of a written flit is not stored, the read engine takes it from the grant
     /* verilator lint_off UNUSEDSIGNAL */
-    input  buf_write_t  ing_fbuf_write_s1,
+    input  buf_write_t                         ing_fbuf_write_s1,
     /* verilator lint_on UNUSEDSIGNAL */
-    output addr_t       fbuf_ing_write_addr_s1,
-    output logic        fbuf_ing_write_stall_s1,
-    output count_t      fbuf_free_count,
-    input  logic        sched_fbuf_append_valid_s2,
-    input  pq_append_t  sched_fbuf_append_s2,
-    input  logic        sched_fbuf_pop_valid_s2,
-    input  flow_t       sched_fbuf_pop_flow_s2,
-    output logic        fbuf_sched_pop_last_s2,
-    input  flow_t       alist_fbuf_ahead_flow_s2,
-    input  flow_t       ebrr_fbuf_activate_flow_s2,
-    input  flow_t       ebrr_fbuf_requeue_flow_s2,
-    input  flow_t       ebrr_fbuf_release_flow_s2,
-    output queue_head_t fbuf_alist_ahead_head_s2,
-    output queue_head_t fbuf_alist_activate_head_s2,
-    output queue_head_t fbuf_alist_requeue_head_s2,
-    input  queue_head_t alist_fbuf_dequeue_head_s2,
-    input  logic        alist_fbuf_dequeue_appended_s2,
-    output logic        fbuf_sched_need_s2,
-    input  logic        egr_fbuf_read_ok,
-    output logic        fbuf_egr_read_issue_s3,
-    output logic        fbuf_pkt_end_valid_s3,
-    output pkt_end_t    fbuf_pkt_end_s3,
-    output count_t      fbuf_guard_read_count,
-    output logic        fbuf_ing_abort_valid,
-    output flow_t       fbuf_ing_abort_flow,
-    output logic        fbuf_drain_end_valid,
-    output pkt_in_t     fbuf_drain_end,
-    output logic        fbuf_guard_starved,
-    input  logic        guard_fbuf_stall_stomp,
-    output logic        fbuf_egr_flit_valid_s5,
-    output buf_flit_t   fbuf_egr_flit_s5,
-    output logic        fbuf_guard_err_valid,
-    output err_report_t fbuf_guard_err,
-    output tm_events_t  fbuf_events
+    output addr_t                              fbuf_ing_write_addr_s1,
+    output logic                               fbuf_ing_write_stall_s1,
+    output count_t                             fbuf_free_count,
+    input  logic                               sched_fbuf_append_valid_s2,
+    input  pq_append_t                         sched_fbuf_append_s2,
+    input  logic                               sched_fbuf_pop_valid_s2,
+    input  flow_t                              sched_fbuf_pop_flow_s2,
+    output logic                               fbuf_sched_pop_last_s2,
+    input  flow_t                              alist_fbuf_ahead_flow_s2,
+    input  flow_t                              ebrr_fbuf_activate_flow_s2,
+    input  flow_t                              ebrr_fbuf_requeue_flow_s2,
+    input  flow_t                              ebrr_fbuf_release_flow_s2,
+    output queue_head_t                        fbuf_alist_ahead_head_s2,
+    output queue_head_t                        fbuf_alist_activate_head_s2,
+    output queue_head_t                        fbuf_alist_requeue_head_s2,
+    input  queue_head_t                        alist_fbuf_dequeue_head_s2,
+    input  logic                               alist_fbuf_dequeue_appended_s2,
+    output logic                               fbuf_sched_need_s2,
+    input  logic                               egr_fbuf_read_ok,
+    output logic                               fbuf_egr_read_issue_s3,
+    output logic                               fbuf_pkt_end_valid_s3,
+    output pkt_end_t                           fbuf_pkt_end_s3,
+    output count_t                             fbuf_guard_read_count,
+    output logic                               fbuf_ing_abort_valid,
+    output flow_t                              fbuf_ing_abort_flow,
+    output logic                               fbuf_drain_end_valid,
+    output pkt_in_t                            fbuf_drain_end,
+    output logic                               fbuf_guard_starved,
+    input  logic                               guard_fbuf_stall_stomp,
+    output logic                               fbuf_egr_flit_valid_s5,
+    output buf_flit_t                          fbuf_egr_flit_s5,
+    output logic        [NUM_FBUF_REPORTS-1:0] fbuf_guard_err_valid,
+    output err_report_t [NUM_FBUF_REPORTS-1:0] fbuf_guard_err,
+    output tm_events_t                         fbuf_events
 );
 
   localparam int RAM_W = DATA_W + NUM_WORDS * ECC_W;
@@ -129,10 +129,10 @@ module ro_fbuf
   logic ecc_corrected_s4;
   logic ecc_uncorrectable_s4;
   buf_flit_t flit_s4;
-  logic err_valid_s4;
-  err_report_t err_s4;
-  logic report_valid_s4;
-  err_report_t report_s4;
+  logic [NUM_FBUF_REPORTS-1:0] err_valid_s4;
+  err_report_t [NUM_FBUF_REPORTS-1:0] err_s4;
+  logic [NUM_FBUF_REPORTS-1:0] report_valid_s4;
+  err_report_t [NUM_FBUF_REPORTS-1:0] report_s4;
   tm_events_t events_s4;
 
   // scrub walk and its one word in flight
@@ -394,11 +394,17 @@ module ro_fbuf
                  (ecc_uncorrectable_s4 && (last_s4 || !read_issue_s3))
       };
 
-  // an uncorrectable word outranks a corrected one in the single report
+  // a report for each kind of error found in the flit
   always_comb begin
-    err_valid_s4 = ecc_corrected_s4 || ecc_uncorrectable_s4;
-    err_s4 = '{
-        err_type: ecc_uncorrectable_s4 ? ERR_ECC_UNCORRECTABLE : ERR_ECC_CORRECTED,
+    err_valid_s4[FBUF_REPORT_UNCORRECTABLE] = ecc_uncorrectable_s4;
+    err_valid_s4[FBUF_REPORT_CORRECTED] = ecc_corrected_s4;
+    err_s4[FBUF_REPORT_UNCORRECTABLE] = '{
+        err_type: ERR_ECC_UNCORRECTABLE,
+        flow : read_info_s4.flow,
+        info: 16'(read_info_s4.addr)
+    };
+    err_s4[FBUF_REPORT_CORRECTED] = '{
+        err_type: ERR_ECC_CORRECTED,
         flow : read_info_s4.flow,
         info: 16'(read_info_s4.addr)
     };
@@ -407,7 +413,7 @@ module ro_fbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fbuf_egr_flit_valid_s5 <= 1'b0;
-      fbuf_guard_err_valid <= 1'b0;
+      fbuf_guard_err_valid <= '0;
       fbuf_events <= '0;
     end else begin
       fbuf_egr_flit_valid_s5 <= read_valid_s4;
@@ -420,8 +426,10 @@ module ro_fbuf
     if (read_valid_s4) begin
       fbuf_egr_flit_s5 <= flit_s4;
     end
-    if (report_valid_s4) begin
-      fbuf_guard_err <= report_s4;
+    for (int report = 0; report < NUM_FBUF_REPORTS; report++) begin
+      if (report_valid_s4[report]) begin
+        fbuf_guard_err[report] <= report_s4[report];
+      end
     end
   end
 
@@ -619,7 +627,7 @@ module ro_fbuf
 
   // The scrub report waits for a cycle without a report of the read path, because the event
   // vector counts one correction per cycle. No scrub word is read while a report waits.
-  assign scrub_report_send = scrub_report_valid_q && !err_valid_s4;
+  assign scrub_report_send = scrub_report_valid_q && err_valid_s4 == '0;
 
   always_comb begin
     scrub_report_valid_d = scrub_report_valid_q;
@@ -652,10 +660,11 @@ module ro_fbuf
     events_s4.ecc_corrected = ecc_corrected_s4 || (scrub_report_send && scrub_report_corrected_q);
     events_s4.ecc_uncorrectable = ecc_uncorrectable_s4 ||
         (scrub_report_send && !scrub_report_corrected_q);
-    report_valid_s4 = err_valid_s4 || scrub_report_send;
+    report_valid_s4 = err_valid_s4;
     report_s4 = err_s4;
     if (scrub_report_send) begin
-      report_s4 = '{
+      report_valid_s4[FBUF_REPORT_UNCORRECTABLE] = 1'b1;
+      report_s4[FBUF_REPORT_UNCORRECTABLE] = '{
           err_type: scrub_report_corrected_q ? ERR_ECC_CORRECTED : ERR_ECC_UNCORRECTABLE,
           flow : '0,
           info: 16'(scrub_report_addr_q)
