@@ -21,10 +21,10 @@ module ro_guard
     input  logic                                     fbuf_drain_end_valid,
     input  logic                                     fbuf_guard_starved,
     output logic                                     guard_fbuf_stall_stomp,
-    input  logic                                     ing_guard_err_valid,
-    input  err_report_t                              ing_guard_err,
-    input  logic                                     fbuf_guard_err_valid,
-    input  err_report_t                              fbuf_guard_err,
+    input  logic        [       NUM_ING_REPORTS-1:0] ing_guard_err_valid,
+    input  err_report_t [       NUM_ING_REPORTS-1:0] ing_guard_err,
+    input  logic        [      NUM_FBUF_REPORTS-1:0] fbuf_guard_err_valid,
+    input  err_report_t [      NUM_FBUF_REPORTS-1:0] fbuf_guard_err,
     input  logic                                     sched_guard_err_valid,
     input  err_report_t                              sched_guard_err,
     input  logic                                     egr_guard_err_valid,
@@ -41,7 +41,7 @@ module ro_guard
 
   localparam int LOG_PTR_W = $clog2(ERRLOG_DEPTH);
   localparam int LOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
-  localparam int NUM_SOURCES = 6;
+  localparam int NUM_SOURCES = NUM_ING_REPORTS + NUM_FBUF_REPORTS + 4;
   localparam int SUM_W = COUNT_W + 2;
 
   typedef logic [LOG_PTR_W-1:0] log_ptr_t;
@@ -164,7 +164,7 @@ module ro_guard
     stall_report.info = 16'(fbuf_pkt_end_s3.len);
   end
 
-  // reports in priority order
+  // reports in rank order, from bit 0
   assign source_valid = {
     fatal_set,
     egr_guard_err_valid,

@@ -106,10 +106,10 @@ module ro_tm
   count_t ing_csr_cap_read_value;
 
   // error reports
-  logic ing_guard_err_valid;
-  err_report_t ing_guard_err;
-  logic fbuf_guard_err_valid;
-  err_report_t fbuf_guard_err;
+  logic [NUM_ING_REPORTS-1:0] ing_guard_err_valid;
+  err_report_t [NUM_ING_REPORTS-1:0] ing_guard_err;
+  logic [NUM_FBUF_REPORTS-1:0] fbuf_guard_err_valid;
+  err_report_t [NUM_FBUF_REPORTS-1:0] fbuf_guard_err;
   logic sched_guard_err_valid;
   err_report_t sched_guard_err;
   logic egr_guard_err_valid;
