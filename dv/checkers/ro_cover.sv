@@ -61,16 +61,16 @@ module ro_cover
     input flow_t                      ebrr_flowtab_release_flow_s2,
 
     // error log inputs
-    input logic        ing_guard_err_valid,
-    input err_report_t ing_guard_err,
-    input logic        fbuf_guard_err_valid,
-    input err_report_t fbuf_guard_err,
-    input logic        sched_guard_err_valid,
-    input err_report_t sched_guard_err,
-    input logic        egr_guard_err_valid,
-    input err_report_t egr_guard_err,
-    input logic        guard_csr_fatal_accounting,
-    input logic        csr_guard_log_pop,
+    input logic        [ NUM_ING_REPORTS-1:0] ing_guard_err_valid,
+    input err_report_t [ NUM_ING_REPORTS-1:0] ing_guard_err,
+    input logic        [NUM_FBUF_REPORTS-1:0] fbuf_guard_err_valid,
+    input err_report_t [NUM_FBUF_REPORTS-1:0] fbuf_guard_err,
+    input logic                               sched_guard_err_valid,
+    input err_report_t                        sched_guard_err,
+    input logic                               egr_guard_err_valid,
+    input err_report_t                        egr_guard_err,
+    input logic                               guard_csr_fatal_accounting,
+    input logic                               csr_guard_log_pop,
 
     // link state
     input logic                     fbuf_egr_read_issue_s3,
@@ -86,6 +86,7 @@ module ro_cover
   localparam int TotalW = 32;
   localparam int ReadPipe = 2;
   localparam int NumTypes = 16;
+  localparam int NumSources = NUM_ING_REPORTS + NUM_FBUF_REPORTS + 4;
   localparam logic [7:0] CounterPage = 8'h01;
   localparam logic [15:0] IrqStatusAddr = 16'h0010;
   // past half the range of RC the serial order of RC and EC turns, so only the sweep can tell
@@ -155,7 +156,7 @@ module ro_cover
   logic accounting_prev_q;
   logic accounting_report;
   logic [NumTypes-1:0] reported;
-  logic [NumTypes-1:0] source_reports;
+  logic [NumSources-1:0] source_reports;
 
   assign stall_report = fbuf_pkt_end_valid_s3 && fbuf_pkt_end_s3.added;
   assign accounting_report = guard_csr_fatal_accounting && !accounting_prev_q;
@@ -170,22 +171,26 @@ module ro_cover
 
   always_comb begin
     reported = '0;
-    if (ing_guard_err_valid) reported[ing_guard_err.err_type] = 1'b1;
-    if (fbuf_guard_err_valid) reported[fbuf_guard_err.err_type] = 1'b1;
+    for (int report = 0; report < NUM_ING_REPORTS; report++) begin
+      if (ing_guard_err_valid[report]) reported[ing_guard_err[report].err_type] = 1'b1;
+    end
+    for (int report = 0; report < NUM_FBUF_REPORTS; report++) begin
+      if (fbuf_guard_err_valid[report]) reported[fbuf_guard_err[report].err_type] = 1'b1;
+    end
     if (sched_guard_err_valid) reported[sched_guard_err.err_type] = 1'b1;
     if (egr_guard_err_valid) reported[egr_guard_err.err_type] = 1'b1;
     if (stall_report) reported[ERR_STALL] = 1'b1;
     if (accounting_report) reported[ERR_ACCOUNTING] = 1'b1;
   end
 
-  assign source_reports = NumTypes'({
+  assign source_reports = {
     ing_guard_err_valid,
     fbuf_guard_err_valid,
     sched_guard_err_valid,
     egr_guard_err_valid,
     stall_report,
     accounting_report
-  });
+  };
 
   // APB writes as they complete
   logic apb_write_done;

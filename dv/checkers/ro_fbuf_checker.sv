@@ -312,5 +312,5 @@ bind ro_fbuf ro_fbuf_checker u_checker (
     .scrub_bank_write  (bank_scrub_write),
     .scrub_addr        (scrub_addr_q),
     .scrub_report_valid(scrub_report_valid_q),
-    .read_err_valid    (err_valid_s4)
+    .read_err_valid    (err_valid_s4 != '0)
 );

@@ -27,7 +27,9 @@ module ro_ingress_checker
     input logic ing_sched_arrival_valid_s2,
     input logic ing_guard_pkt_in_valid_s1,
     input pkt_in_t ing_guard_pkt_in_s1,
+    input tm_events_t ing_events,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_ING_REPORTS-1:0] ing_guard_err_valid,
     input count_t ing_guard_open_count,
     input logic fbuf_ing_abort_valid,
     input flow_t fbuf_ing_abort_flow,
@@ -328,6 +330,16 @@ module ro_ingress_checker
   a_cap_range :
   assert property (@(posedge clk) disable iff (!rst_n) !cap_overflow);
 
+  // A counted error leaves its report in the same cycle, so no report waits or is dropped. Only
+  // the first flit of a head-less run is reported.
+  a_report_with_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_guard_err_valid[ING_REPORT_PARITY] == ing_events.parity_error &&
+      ing_guard_err_valid[ING_REPORT_MISSING_TAIL] == ing_events.missing_tail &&
+      ing_guard_err_valid[ING_REPORT_OVERLENGTH] == ing_events.overlength &&
+      ing_guard_err_valid[ING_REPORT_XOFF] == ing_events.discard_xoff &&
+      (!ing_guard_err_valid[ING_REPORT_HEADLESS] || ing_events.discard_headless));
+
 endmodule
 
 bind ro_ingress ro_ingress_checker u_ingress_checker (
@@ -352,6 +364,8 @@ bind ro_ingress ro_ingress_checker u_ingress_checker (
     .ing_sched_arrival_valid_s2(ing_sched_arrival_valid_s2),
     .ing_guard_pkt_in_valid_s1 (ing_guard_pkt_in_valid_s1),
     .ing_guard_pkt_in_s1       (ing_guard_pkt_in_s1),
+    .ing_events                (ing_events),
+    .ing_guard_err_valid       (ing_guard_err_valid),
     .ing_guard_open_count      (ing_guard_open_count),
     .fbuf_ing_abort_valid      (fbuf_ing_abort_valid),
     .fbuf_ing_abort_flow       (fbuf_ing_abort_flow),

@@ -77,10 +77,10 @@ module ro_formal_fbuf
   count_t fbuf_guard_read_count;
   logic fbuf_guard_starved;
   logic guard_fbuf_stall_stomp;
-  logic ing_guard_err_valid;
-  err_report_t ing_guard_err;
-  logic fbuf_guard_err_valid;
-  err_report_t fbuf_guard_err;
+  logic [NUM_ING_REPORTS-1:0] ing_guard_err_valid;
+  err_report_t [NUM_ING_REPORTS-1:0] ing_guard_err;
+  logic [NUM_FBUF_REPORTS-1:0] fbuf_guard_err_valid;
+  err_report_t [NUM_FBUF_REPORTS-1:0] fbuf_guard_err;
   tm_events_t ing_events;
   tm_events_t fbuf_events;
   tm_events_t guard_events;

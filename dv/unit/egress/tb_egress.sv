@@ -1193,8 +1193,13 @@ module tb_egress;
   pkt_in_t ing_guard_pkt_in_s1;
   logic fbuf_pkt_end_valid_s3;
   pkt_end_t fbuf_pkt_end_s3;
-  logic [3:0] report_valid;
-  err_report_t [3:0] report;
+  // report ports of the guard in rank order: intake, buffer, scheduler, egress
+  localparam int ReportPorts = NUM_ING_REPORTS + NUM_FBUF_REPORTS + 2;
+  localparam int SchedPort = NUM_ING_REPORTS + NUM_FBUF_REPORTS;
+  localparam int EgressPort = SchedPort + 1;
+
+  logic [ReportPorts-1:0] report_valid;
+  err_report_t [ReportPorts-1:0] report;
   logic guard_csr_log_valid;
   err_report_t guard_csr_log_entry;
   logic [$clog2(ERRLOG_DEPTH+1)-1:0] guard_csr_log_count;
@@ -1219,14 +1224,14 @@ module tb_egress;
       .fbuf_drain_end              (fbuf_drain_end),
       .fbuf_guard_starved          (fbuf_guard_starved),
       .guard_fbuf_stall_stomp      (guard_fbuf_stall_stomp),
-      .ing_guard_err_valid         (report_valid[0]),
-      .ing_guard_err               (report[0]),
-      .fbuf_guard_err_valid        (report_valid[1]),
-      .fbuf_guard_err              (report[1]),
-      .sched_guard_err_valid       (report_valid[2]),
-      .sched_guard_err             (report[2]),
-      .egr_guard_err_valid         (report_valid[3]),
-      .egr_guard_err               (report[3]),
+      .ing_guard_err_valid         (report_valid[NUM_ING_REPORTS-1:0]),
+      .ing_guard_err               (report[NUM_ING_REPORTS-1:0]),
+      .fbuf_guard_err_valid        (report_valid[NUM_ING_REPORTS+:NUM_FBUF_REPORTS]),
+      .fbuf_guard_err              (report[NUM_ING_REPORTS+:NUM_FBUF_REPORTS]),
+      .sched_guard_err_valid       (report_valid[SchedPort]),
+      .sched_guard_err             (report[SchedPort]),
+      .egr_guard_err_valid         (report_valid[EgressPort]),
+      .egr_guard_err               (report[EgressPort]),
       .guard_csr_log_valid         (guard_csr_log_valid),
       .guard_csr_log_entry         (guard_csr_log_entry),
       .guard_csr_log_count         (guard_csr_log_count),
@@ -1486,29 +1491,31 @@ module tb_egress;
       errors++;
     end
 
-    // four reports in one cycle are logged in unit order
-    report_valid <= 4'b1111;
-    for (int unit = 0; unit < 4; unit++) begin
-      report[unit] <= make_report(ERR_PARITY, unit + 1);
-      expected.push_back(make_report(ERR_PARITY, unit + 1));
+    // a report on every port in one cycle is logged in rank order
+    report_valid <= '1;
+    for (int port = 0; port < ReportPorts; port++) begin
+      report[port] <= make_report(ERR_PARITY, port + 1);
+      expected.push_back(make_report(ERR_PARITY, port + 1));
     end
     @(negedge clk);
     report_valid <= '0;
-    if (int'(guard_csr_log_count) != 4) begin
-      $error("log count %0d after four reports", guard_csr_log_count);
+    if (int'(guard_csr_log_count) != ReportPorts || guard_csr_log_overflow) begin
+      $error("log count %0d overflow %0b after %0d reports", guard_csr_log_count,
+             guard_csr_log_overflow, ReportPorts);
       errors++;
     end
     while (expected.size() != 0) pop_expect(expected.pop_front());
 
-    // fill past the depth, the first ERRLOG_DEPTH stay
+    // Fill past the depth, the first ERRLOG_DEPTH stay. The second cycle finds room for only
+    // part of its reports.
     tag = 0;
-    for (int cycle = 0; cycle < ERRLOG_DEPTH / 4 + 2; cycle++) begin
-      for (int unit = 0; unit < 4; unit++) begin
+    for (int cycle = 0; cycle < ERRLOG_DEPTH / ReportPorts + 2; cycle++) begin
+      for (int port = 0; port < ReportPorts; port++) begin
         tag++;
-        report[unit] <= make_report(ERR_STALL, tag);
+        report[port] <= make_report(ERR_STALL, tag);
         if (tag <= ERRLOG_DEPTH) expected.push_back(make_report(ERR_STALL, tag));
       end
-      report_valid <= 4'b1111;
+      report_valid <= '1;
       @(negedge clk);
     end
     report_valid <= '0;
@@ -1518,10 +1525,13 @@ module tb_egress;
       errors++;
     end
 
-    // pop and report in one cycle on a full log both take effect
-    report_valid <= 4'b0001;
-    report[0] <= make_report(ERR_NAK, 99);
-    expected.push_back(make_report(ERR_NAK, 99));
+    // a pop and two reports in one cycle on a full log: the first in rank takes the popped entry
+    report_valid <= '0;
+    report_valid[NUM_ING_REPORTS] <= 1'b1;
+    report_valid[EgressPort] <= 1'b1;
+    report[NUM_ING_REPORTS] <= make_report(ERR_ECC_CORRECTED, 98);
+    report[EgressPort] <= make_report(ERR_NAK, 99);
+    expected.push_back(make_report(ERR_ECC_CORRECTED, 98));
     pop_expect(expected.pop_front());
     report_valid <= '0;
     if (int'(guard_csr_log_count) != ERRLOG_DEPTH) begin

@@ -3,7 +3,7 @@ module tb_fbuf;
 
   localparam int RAM_W = DATA_W + NUM_WORDS * ECC_W;
   localparam int CODE_W = WORD_W + ECC_W;
-  localparam int REPORT_PORTS = 1;
+  localparam int REPORT_PORTS = NUM_FBUF_REPORTS;
 
   typedef enum int {
     PHASE_LONE,
@@ -302,13 +302,15 @@ module tb_fbuf;
     $error("cycle %0d: %s", cycles, message);
   endtask
 
-  // With a port for each kind, port 1 carries only the corrected report of a read.
+  // The corrected port carries only the corrected report of a read. The other port carries the
+  // uncorrectable report of a read or the scrub's report.
   task automatic collect_reports();
     cycle_reports.delete();
     for (int port = 0; port < REPORT_PORTS; port++) begin
       if (fbuf_guard_err_valid[port]) begin
-        if (port == 1 && fbuf_guard_err[port].err_type != ERR_ECC_CORRECTED) begin
-          fail($sformatf("report type %0d on port 1", fbuf_guard_err[port].err_type));
+        if (port == FBUF_REPORT_CORRECTED &&
+            fbuf_guard_err[port].err_type != ERR_ECC_CORRECTED) begin
+          fail($sformatf("report type %0d on port %0d", fbuf_guard_err[port].err_type, port));
         end
         cycle_reports.push_back(fbuf_guard_err[port]);
       end

@@ -4,9 +4,9 @@ module tb_ingress;
   localparam int CAP = 4;
   localparam int SHORT_LIMIT = 4;
   localparam int END_WINDOW = 2;
-  localparam int REPORT_PORTS = 1;
-  localparam err_type_e PORT_TYPE[5] = '{
-      ERR_MISSING_TAIL, ERR_OVERLENGTH, ERR_HEADLESS, ERR_XOFF_DISCARD, ERR_PARITY
+  localparam int REPORT_PORTS = NUM_ING_REPORTS;
+  localparam err_type_e PORT_TYPE[REPORT_PORTS] = '{
+      ERR_PARITY, ERR_MISSING_TAIL, ERR_OVERLENGTH, ERR_XOFF_DISCARD, ERR_HEADLESS
   };
   localparam tm_events_t INGRESS_EVENTS = '{
       flit_in: 1'b1,
@@ -243,11 +243,11 @@ module tb_ingress;
     end
   end
 
-  // With one report port per type, a report must sit on the port of its type.
+  // a report must sit on the port of its type
   task automatic collect_reports();
     for (int port = 0; port < REPORT_PORTS; port++) begin
       if (ing_guard_err_valid[port]) begin
-        if (REPORT_PORTS > 1 && ing_guard_err[port].err_type != PORT_TYPE[port]) begin
+        if (ing_guard_err[port].err_type != PORT_TYPE[port]) begin
           $error("report %s on port %0d", ing_guard_err[port].err_type.name(), port);
           errors++;
         end
