@@ -119,6 +119,44 @@ a flow in the cycle of its check.
 The write stall follows the read of the cycle and arrives late. Only the write, the stage 1 slots,
 ``xbar_ready``, the arrival and the guard's report use it, and no count does.
 
+Each of the five intake error types has its own report register, and the registers reach the guard
+side by side on ``ing_guard_err_valid`` and ``ing_guard_err``. A register is loaded in the cycle in
+which its report is raised, so every report is at the guard's input in the next cycle and none
+waits or is dropped at intake. Missing tail, over-length, xoff discard and head-less are raised at
+the transfer, a head-less run only on its first flit. Parity is raised at the stage 1 write of the
+poisoned flit. That flit is older than the flits of the transfer reports of the same cycle, so
+parity has the lowest index and is logged first. Each type is raised at most once a cycle. The
+report contents are listed below. Only the valid bits are reset, and a payload is loaded only with
+its valid bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Report
+     - Flow
+     - Information
+   * - 0
+     - parity (type 1)
+     - flow of the written flit's packet
+     - failing words, one bit per word
+   * - 1
+     - missing tail (type 3)
+     - flow of the packet left without a tail
+     - 0
+   * - 2
+     - over-length (type 2)
+     - flow of the cut packet
+     - 0
+   * - 3
+     - xoff discard (type 15)
+     - flow of the discarded head
+     - 0
+   * - 4
+     - head-less (type 4)
+     - ``xbar_flit.flow`` of the first flit
+     - 0
+
 The entries are flops in banks of at most 4,096 bits (11,264 bits at full size). A RAM macro
 cannot serve them, because four reads must return in the cycle of the update and three counts and
 one cap can be written in the same cycle.
@@ -223,9 +261,13 @@ address is read, freed by the drain or written from the cycle of the scrub read 
 word is dropped without a write-back or report. A double-bit error is reported from the decode
 cycle when the address is not stale. The scrub then moves to the next address.
 
-The scrub report is held in a register and goes out in the first cycle in which the read path has
-no ECC report, because ``fbuf_events`` carries one ``ecc_corrected`` bit per cycle. No new visit
-starts while a report waits. The report carries flow 0, since no flow is stored per address.
+A flit read gives up to two reports on ``fbuf_guard_err_valid`` and ``fbuf_guard_err``, each
+with the flit's flow and address. Entry 0 reports uncorrectable words (type 6) and entry 1
+corrected words (type 5), so a flit with one word of each kind counts in both counters and leaves
+both reports. The scrub report is held in a register and goes out on entry 0 in the first cycle in
+which the read path has no ECC report, because ``fbuf_events`` carries one ``ecc_corrected`` bit
+per cycle. It is then the only buffer report of that cycle. No new visit starts while a report
+waits. The report carries flow 0, since no flow is stored per address.
 
 A double-bit report sets the address's bit in a 1,024-bit mark vector, and a marked address is
 still read at every pass but not reported. An intake write clears the mark of its address one cycle
@@ -507,9 +549,48 @@ Guard and registers
 The guard adds the length of every stored or aborted packet to a total and subtracts the stored
 flits of every packet end and of every drain end. It checks in every cycle that the free count plus
 that total plus the flits of the open packet, less the buffer's read count (flits read of the
-packet in service and flits drained but not yet reported), equals ``BUF_FLITS``. Error reports from
-the units enter a 16-entry log in a fixed order, and an error that finds the log full sets the
-overflow flag.
+packet in service and flits drained but not yet reported), equals ``BUF_FLITS``.
+
+Error reports enter a 16-entry log. The guard takes eleven report sources, ranked as in the table
+below. In each cycle it writes every valid source, in rank order, as far as the log has room. The
+room is the free entries plus an entry popped in that cycle, and a source that finds no room sets
+the overflow flag, which wins over a clear in the same cycle. At most nine sources are valid in
+one cycle, because the intake raises at most three reports (missing tail, over-length and parity,
+missing tail, xoff discard and parity, or head-less and parity) and the buffer two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Source
+     - Reports
+   * - 0 to 4
+     - ``ing_guard_err`` entries 0 to 4
+     - parity, missing tail, over-length, xoff discard, head-less
+   * - 5
+     - ``fbuf_guard_err`` entry 0
+     - uncorrectable read or scrub report
+   * - 6
+     - ``fbuf_guard_err`` entry 1
+     - corrected read
+   * - 7
+     - stall watchdog
+     - stall timeout
+   * - 8
+     - ``sched_guard_err``
+     - flow table parity
+   * - 9
+     - ``egr_guard_err``
+     - link errors, at most one a cycle
+   * - 10
+     - accounting check
+     - accounting fault, once when the flag rises
+
+The offset of a source from the write pointer is the count of valid sources ranked before it. A
+source is written only when it is valid and its offset is below the room, so a source past the room
+never wraps onto an unread entry. Each entry then selects the source whose write pointer plus
+offset equals the entry, which takes 16 x 11 pointer compares and an 11:1 select of the report per
+entry.
 
 The stall watchdog counts the cycles in a row with ``fbuf_guard_starved``. When the count reaches
 STALL_LIMIT (0 turns the watchdog off), it pulses ``guard_fbuf_stall_stomp`` for one cycle and

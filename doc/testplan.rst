@@ -777,8 +777,8 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``csr_guard_log_pop`` while a report reaches the error log
      - ``log_pop_meet``
    * - ``c_meet_log_two``
-     - two or more reports to the error log in one cycle (``ing_guard_err_valid``,
-       ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
+     - two or more reports to the error log in one cycle (the bits of ``ing_guard_err_valid``
+       and ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
        watchdog end, the accounting fault)
      - ``random_errors``
    * - ``c_link_ack_timer``
