@@ -526,6 +526,18 @@ module ro_tm_tb;
         cycle_limit = 200_000;
         test_ecc_end_far_list();
       end
+      "log_parity_overlength": begin
+        cycle_limit = 20_000;
+        test_log_parity_overlength();
+      end
+      "log_report_meetings": begin
+        cycle_limit = 40_000;
+        test_log_report_meetings();
+      end
+      "log_ecc_both": begin
+        cycle_limit = 40_000;
+        test_log_ecc_both();
+      end
       default: ctx.error($sformatf("no test named %s", test_name));
     endcase
     end_test();

@@ -192,7 +192,7 @@ class tb_scoreboard;
 
   // what the port must store of a transferred flit
   function void intake_flit(tb_packet packet, int index, xbar_flit_t flit);
-    bit bad_parity = index == packet.bad_parity_flit;
+    bit bad_parity = index == packet.bad_parity_flit || packet.bad_parity_lanes.exists(index);
     if (flit.head) begin
       headless_run = 1'b0;
       if (intake_open && intake_drop) begin

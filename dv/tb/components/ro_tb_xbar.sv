@@ -78,6 +78,7 @@ class tb_xbar;
     flit.parity = even_parity(flit.data);
     if (index == packet.bad_parity_flit)
       flit.parity ^= NUM_WORDS'(1'b1) << $urandom_range(NUM_WORDS - 1, 0);
+    if (packet.bad_parity_lanes.exists(index)) flit.parity ^= packet.bad_parity_lanes[index];
     return flit;
   endfunction
 

@@ -670,3 +670,370 @@ task automatic test_scrub_double();
   wait_link_settled();
   check_counters();
 endtask
+
+// an error log entry that a test expects, a flow or information of -1 is not compared
+typedef struct {
+  err_type_e kind;
+  int flow;
+  int info;
+  int info_other;
+  string cause;
+} log_expect_t;
+
+localparam int MeetBlocker = 0;
+localparam int MeetFirst = 1;
+localparam int MeetSecond = 2;
+localparam int MeetXoffFlow = 3;
+localparam int MeetMissingTail = 0;
+localparam int MeetXoff = 1;
+localparam int MeetHeadless = 2;
+localparam int MeetMissingTailXoff = 3;
+localparam int MeetCutMissingTail = 4;
+localparam int MeetCases = 5;
+
+function automatic log_expect_t log_entry(string cause, err_type_e kind, int flow, int info,
+                                          int info_other = -1);
+  log_expect_t entry;
+  entry.cause = cause;
+  entry.kind = kind;
+  entry.flow = flow;
+  entry.info = info;
+  entry.info_other = info_other;
+  return entry;
+endfunction
+
+function automatic string log_text(log_expect_t entry);
+  return $sformatf("%s (type %0d flow %s information %s)", entry.cause, entry.kind,
+                   (entry.flow < 0) ? "any" : $sformatf("%0d", entry.flow),
+                   (entry.info < 0) ? "any" :
+                   (entry.info_other < 0) ? $sformatf("%04h", entry.info) :
+                   $sformatf("%04h or %04h", entry.info, entry.info_other));
+endfunction
+
+function automatic bit log_matches(log_expect_t entry, logic [31:0] value);
+  int info = int'(value[31:16]);
+  if (err_type_e'(value[3:0]) != entry.kind) return 1'b0;
+  if (entry.flow >= 0 && value[4+:FLOW_W] != flow_t'(entry.flow)) return 1'b0;
+  if (entry.info < 0) return 1'b1;
+  return info == entry.info || (entry.info_other >= 0 && info == entry.info_other);
+endfunction
+
+// STATUS and every entry of the log, popped and matched in any order
+task automatic check_log_entries(log_expect_t expected[$], string label);
+  logic [31:0] status;
+  logic [31:0] value;
+  bit matched[$];
+  int entries;
+  reg_read(RegStatus, status);
+  entries = int'(status[12:8]);
+  $display("%0d %s: STATUS shows %0d log entries of %0d expected, overflow %0b", ctx.cycle, label,
+           entries, expected.size(), status[16]);
+  if (entries != expected.size())
+    ctx.error($sformatf("%s: STATUS shows %0d log entries, expected %0d", label, entries,
+                        expected.size()));
+  if (status[16]) ctx.error($sformatf("%s: error log overflow with room left", label));
+
+  foreach (expected[k]) matched.push_back(1'b0);
+  for (int i = 0; i < ERRLOG_DEPTH; i++) begin
+    int found = NoPacket;
+    reg_read(RegErrlogEntry, value);
+    if (value == 0) break;
+    foreach (expected[k])
+      if (found == NoPacket && !matched[k] && log_matches(expected[k], value)) found = k;
+    if (found == NoPacket)
+      ctx.error($sformatf("%s: unexpected log entry type %0d flow %0d information %04h", label,
+                          value[3:0], value[4+:FLOW_W], value[31:16]));
+    else matched[found] = 1'b1;
+    reg_write(RegErrlogPop, 0);
+  end
+  foreach (expected[k])
+    if (!matched[k]) ctx.error($sformatf("%s: no log entry of %s", label, log_text(expected[k])));
+  reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
+endtask
+
+function automatic logic [NUM_WORDS-1:0] random_lanes();
+  return NUM_WORDS'(random_range(1, (1 << NUM_WORDS) - 1));
+endfunction
+
+// Every flit of the packet has wrong parity, logged if the packet is stored. The lane sets of
+// one packet differ while there are enough of them, so that a missing entry names its flit.
+function automatic tb_packet poisoned_packet(int flow, int length, bit stored,
+                                             ref log_expect_t expected[$]);
+  tb_packet packet = xbar.new_packet(flow, length);
+  logic [NUM_WORDS-1:0] sets[$];
+  for (int i = 0; i < length; i++) begin
+    int pick;
+    if (sets.size() == 0)
+      for (int lanes = 1; lanes < (1 << NUM_WORDS); lanes++) sets.push_back(NUM_WORDS'(lanes));
+    pick = random_range(0, sets.size() - 1);
+    packet.bad_parity_lanes[i] = sets[pick];
+    sets.delete(pick);
+    if (stored)
+      expected.push_back(log_entry($sformatf("parity on flit %0d of flow %0d", i + 1, flow),
+                                   ERR_PARITY, flow, int'(packet.bad_parity_lanes[i])));
+  end
+  return packet;
+endfunction
+
+// the blocker uses up the link credits, so nothing is read while the next packets arrive
+task automatic hold_reads(output longint sent);
+  freeze_link(MeetBlocker);
+  wait_crossbar_idle();
+  wait_cycles(16);
+  sent = sb.link_flits;
+endtask
+
+function automatic tb_expect stored_packet(tb_packet packet);
+  for (int i = 0; i < sb.expect_queue[packet.flow].size(); i++)
+    if (sb.expect_queue[packet.flow][i].serial == packet.serial)
+      return sb.expect_queue[packet.flow][i];
+  return null;
+endfunction
+
+// Flit L - 1 and flit L (the over-length cut) of an (L + 3)-flit packet both have wrong parity
+// and are transferred in consecutive cycles, with the link held so that nothing is read.
+task automatic test_log_parity_overlength();
+  int length = MAX_PKT_LEN + 3;
+  int before_cut = MAX_PKT_LEN - 2;
+  int cut = MAX_PKT_LEN - 1;
+  longint sent;
+  longint value;
+  tb_packet packet;
+  tb_expect stored;
+  log_expect_t expected[$];
+
+  hold_reads(sent);
+  packet = xbar.new_packet(0, length);
+  packet.bad_parity_lanes[before_cut] = random_lanes();
+  packet.bad_parity_lanes[cut] = random_lanes();
+  expected.push_back(log_entry($sformatf("parity on flit %0d", before_cut + 1), ERR_PARITY, 0,
+                               int'(packet.bad_parity_lanes[before_cut])));
+  expected.push_back(log_entry($sformatf("parity on flit %0d", cut + 1), ERR_PARITY, 0,
+                               int'(packet.bad_parity_lanes[cut])));
+  expected.push_back(log_entry($sformatf("over-length cut at flit %0d", cut + 1), ERR_OVERLENGTH,
+                               0, 0));
+  xbar.queue_packet(packet);
+  wait_crossbar_idle();
+  wait_cycles(8);
+
+  stored = stored_packet(packet);
+  if (stored == null || stored.data.size() != MAX_PKT_LEN)
+    ctx.error($sformatf("the %0d-flit packet was not stored with %0d flits", length,
+                        MAX_PKT_LEN));
+  else if (stored.arrival[cut] != stored.arrival[before_cut] + 1)
+    ctx.error($sformatf("flits %0d and %0d transferred in cycles %0d and %0d", before_cut + 1,
+                        cut + 1, stored.arrival[before_cut], stored.arrival[cut]));
+  if (sb.link_flits != sent) ctx.error("flits left the port while the link was held");
+
+  read_counter(CntParityError, value);
+  if (value != 2) ctx.error($sformatf("parity_error reads %0d, expected 2", value));
+  read_counter(CntOverlength, value);
+  if (value != 1) ctx.error($sformatf("overlength reads %0d, expected 1", value));
+  check_log_entries(expected, "parity on the over-length cut");
+
+  rx.hold = 1'b0;
+  wait_drain();
+  check_counters();
+endtask
+
+// One case of intake reports next to parity reports, with a packet of poisoned flits on either
+// side of a missing tail, an xoff discard, a head-less run or an over-length cut. The flits that
+// are not stored have wrong parity as well, and must be neither counted nor logged as parity
+// errors.
+task automatic meeting_case(int kind);
+  int length = (MAX_PKT_LEN > 5) ? 5 : MAX_PKT_LEN - 1;
+  int limit = (MAX_PKT_LEN > 4) ? 4 : MAX_PKT_LEN - 1;
+  int counters[$] = '{CntParityError, CntOverlength, CntMissingTail, CntDiscardXoff,
+                      CntDiscardHeadless};
+  int headless_flits = 2;
+  longint at_start[$];
+  longint grown[$];
+  longint value;
+  longint sent;
+  string label;
+  tb_packet packet;
+  log_expect_t expected[$];
+  log_expect_t unused[$];
+
+  case (kind)
+    MeetMissingTail: label = "missing tail";
+    MeetXoff: label = "xoff discard";
+    MeetHeadless: label = "head-less run";
+    MeetMissingTailXoff: label = "missing tail and xoff discard";
+    default: label = "over-length cut and missing tail";
+  endcase
+  hold_reads(sent);
+  if (kind == MeetCutMissingTail) reg_write(RegMaxPktLen, word(limit));
+  foreach (counters[i]) begin
+    read_counter(counters[i], value);
+    at_start.push_back(value);
+  end
+
+  // first packet, its last flit cut off when it is over length
+  if (kind == MeetCutMissingTail) begin
+    packet = poisoned_packet(MeetFirst, limit + 1, 1'b1, expected);
+    void'(expected.pop_back());
+    expected.push_back(log_entry("over-length cut", ERR_OVERLENGTH, MeetFirst, 0));
+  end else begin
+    packet = poisoned_packet(MeetFirst, length, 1'b1, expected);
+  end
+  packet.has_tail = kind inside {MeetXoff, MeetHeadless};
+  xbar.queue_packet(packet);
+  if (!packet.has_tail)
+    expected.push_back(log_entry("missing tail", ERR_MISSING_TAIL, MeetFirst, -1));
+
+  if (kind inside {MeetXoff, MeetMissingTailXoff}) begin
+    xbar.queue_packet(poisoned_packet(MeetXoffFlow, 1, 1'b0, unused));
+    expected.push_back(log_entry("xoff discard", ERR_XOFF_DISCARD, MeetXoffFlow, -1));
+  end else if (kind == MeetHeadless) begin
+    packet = poisoned_packet(MeetFirst, headless_flits, 1'b0, unused);
+    packet.has_head = 1'b0;
+    xbar.queue_packet(packet);
+    expected.push_back(log_entry("head-less run", ERR_HEADLESS, -1, -1));
+  end
+
+  if (kind == MeetCutMissingTail) length = limit;
+  xbar.queue_packet(poisoned_packet(MeetSecond, length, 1'b1, expected));
+  wait_crossbar_idle();
+  wait_cycles(8);
+  if (sb.link_flits != sent) ctx.error($sformatf("%s: flits left while the link was held", label));
+
+  // every counted event, head-less flits one by one
+  foreach (counters[i]) grown.push_back(0);
+  foreach (expected[k]) begin
+    case (expected[k].kind)
+      ERR_PARITY: grown[0]++;
+      ERR_OVERLENGTH: grown[1]++;
+      ERR_MISSING_TAIL: grown[2]++;
+      ERR_XOFF_DISCARD: grown[3]++;
+      ERR_HEADLESS: grown[4] += longint'(headless_flits);
+      default: ;
+    endcase
+  end
+  foreach (counters[i]) begin
+    read_counter(counters[i], value);
+    if (value - at_start[i] != grown[i])
+      ctx.error($sformatf("%s: COUNTER[%0d] grew by %0d, expected %0d", label, counters[i],
+                          value - at_start[i], grown[i]));
+  end
+  check_log_entries(expected, label);
+
+  if (kind == MeetCutMissingTail) reg_write(RegMaxPktLen, MAX_PKT_LEN);
+  rx.hold = 1'b0;
+  wait_drain();
+endtask
+
+task automatic test_log_report_meetings();
+  set_cap(MeetXoffFlow, 0);
+  wait_cycles(8);
+  xbar.obey_xoff = 1'b0;
+  for (int round = 0; round < 2; round++)
+    for (int kind = 0; kind < MeetCases; kind++) meeting_case(kind);
+  xbar.obey_xoff = 1'b1;
+  set_cap(MeetXoffFlow, BUF_FLITS);
+  check_counters();
+endtask
+
+// One flit read with a single-bit error in one word and a double-bit error in another. The
+// damaged flit is not the last two of its packet, so the flow is held with QUARANTINE_HOLD set.
+task automatic test_log_ecc_both();
+  int flow = MeetSecond;
+  int length = max_length(6);
+  int damaged = 1;
+  int single_word = random_range(0, NUM_WORDS - 1);
+  int double_word = (single_word + random_range(1, NUM_WORDS - 1)) % NUM_WORDS;
+  int single_bit = random_range(0, CodeBits - 1);
+  int first = random_range(0, CodeBits - 1);
+  int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
+  int seen = sb.ecc_ends_seen;
+  int order_start;
+  int address;
+  int address_other;
+  int ended = NoPacket;
+  longint sent;
+  longint value;
+  longint limit;
+  tb_packet packet;
+  log_expect_t expected[$];
+
+  sb.model.set_fault_injection(1'b1);
+  reg_write(RegScrubInterval, 0);
+  reg_write(RegCtrl, 1);
+  reg_write(RegIrqEnable, word((1 << IRQ_ECC_CORRECTED) | (1 << IRQ_ECC_UNCORRECTABLE)));
+  rx.credit_delay = 1;
+  rx.ack_interval = 1;
+
+  hold_reads(sent);
+  packet = xbar.new_packet(flow, length);
+  watch_data  = packet.data[damaged];
+  watch_entry = -1;
+  watch_armed = 1'b1;
+  xbar.queue_packet(packet);
+  wait_crossbar_idle();
+  wait_cycles(8);
+  if (sb.link_flits != sent) ctx.error("flits left the port while the link was held");
+  if (watch_entry < 0) begin
+    ctx.error($sformatf("flit %0d of flow %0d never reached the buffer RAM", damaged, flow));
+    watch_armed = 1'b0;
+    return;
+  end
+
+  // words of the damaged entry
+  flip_ram_bit(watch_entry, code_bit(single_word, single_bit));
+  flip_ram_bit(watch_entry, code_bit(double_word, first));
+  flip_ram_bit(watch_entry, code_bit(double_word, second));
+  flips_done += 2;
+  sb.model.note_double_fault();
+  sb.ecc_ends_allowed = 1;
+  sb.expected_count[CntEccCorrected]++;
+  address = watch_entry;
+  address_other = (watch_entry % BANK_DEPTH) * NUM_BANKS + watch_entry / BANK_DEPTH;
+  expected.push_back(log_entry("double-bit word", ERR_ECC_UNCORRECTABLE, flow, address,
+                               address_other));
+  expected.push_back(log_entry("single-bit word", ERR_ECC_CORRECTED, -1, address, address_other));
+  $display("%0d entry %0d of flit %0d, flow %0d: bit %0d of word %0d, bits %0d and %0d of word %0d",
+           ctx.cycle, watch_entry, damaged, flow, single_bit, single_word, first, second,
+           double_word);
+
+  // the read ends the packet at the damaged flit or the next one
+  order_start = sb.order_flow.size();
+  limit = ctx.cycle + RecoveryWait;
+  rx.hold = 1'b0;
+  while (sb.ecc_ends_seen == seen && ctx.cycle < limit) @(posedge clk);
+  while (sb.ecc_end_next) @(posedge clk);
+  sb.ecc_ends_allowed = 0;
+  for (int i = order_start; i < sb.order_flow.size() && ended == NoPacket; i++)
+    if (sb.order_flow[i] == flow) ended = i;
+  if (sb.ecc_ends_seen == seen) begin
+    ctx.error("the damaged flit ended no packet");
+    return;
+  end
+  if (ended == NoPacket || sb.order_length[ended] < damaged + 1 ||
+      sb.order_length[ended] > damaged + 2)
+    ctx.error($sformatf("flow %0d's packet left %0d flits long, damaged flit %0d", flow,
+                        (ended == NoPacket) ? 0 : sb.order_length[ended], damaged));
+  if (sb.ecc_end_on_tail) ctx.error("the double-bit end fell on the stored tail");
+
+  // quarantine holds the flow's next packet
+  sb.held_flow = flow;
+  xbar.send(flow, random_range(1, max_length(4)));
+  xbar.send(MeetFirst, random_range(1, max_length(4)));
+  wait_others_drained(flow);
+  wait_cycles(40);
+  reg_check(RegQuarantineFlow, word(flow) | 32'h8000_0000, "QUARANTINE_FLOW");
+
+  read_counter(CntEccCorrected, value);
+  if (value != 1) ctx.error($sformatf("ecc_corrected reads %0d, expected 1", value));
+  read_counter(CntEccUncorrectable, value);
+  if (value != 1) ctx.error($sformatf("ecc_uncorrectable reads %0d, expected 1", value));
+  check_irq_bit(IRQ_ECC_CORRECTED, "ECC_CORRECTED");
+  check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
+  check_log_entries(expected, "single-bit and double-bit word in one flit");
+
+  sb.held_flow = NoPacket;
+  reg_write(RegQuarantineRelease, word(flow));
+  reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
+  wait_drain();
+  wait_link_settled();
+  check_counters();
+endtask
