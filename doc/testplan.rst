@@ -331,6 +331,31 @@ Tests
        from 6 cycles before to 2 cycles after an ignored NAK: one entry left, the NAK with its
        number
      - passes
+   * - ``log_parity_overlength``
+     - behind a link without credits, a packet of ``MAX_PKT_LEN`` + 3 flits whose flits
+       ``MAX_PKT_LEN`` - 1 and ``MAX_PKT_LEN`` (the over-length cut) have wrong parity on chosen
+       lanes, transferred in consecutive cycles: ``parity_error`` 2, ``overlength`` 1, three log
+       entries in any order (two of type 1 with the lanes as information, one of type 2 with
+       information 0, all of flow 0), no overflow, then the link stream
+     - fails: STATUS shows 2 entries, and the parity entry of the cut flit is missing (seeds 1
+       to 4 at both sizes in the simulator, seed 1 at full size in Verilator)
+   * - ``log_report_meetings``
+     - behind a link without credits, packets with wrong parity on every flit on both sides of a
+       missing tail, an xoff discard, a head-less run, a missing tail in the cycle of an xoff
+       discard, and an over-length cut ended by a head, twice each. The flits that are not stored
+       have wrong parity too. Every counted event has its log entry, matched in any order, and
+       no overflow
+     - fails in the last two cases, each time with one entry missing: the parity entry of the
+       head that follows the missing tail and xoff discard, and that of the over-length cut
+       (seeds 1 to 4 at both sizes in the simulator, seed 1 at full size in Verilator)
+   * - ``log_ecc_both``
+     - one buffer entry of a stored flit, not among the last two of its packet, damaged with a
+       single-bit error in one word and a double-bit error in another, with
+       CTRL.QUARANTINE_HOLD set: the packet ends at that flit or the next, the flow is held and
+       released, ``ecc_corrected`` and ``ecc_uncorrectable`` 1 each, both interrupt bits, and
+       log entries of types 5 and 6 with the address, type 6 with the flow
+     - fails: STATUS shows 1 entry, and the type 5 entry is missing (seeds 1 to 4 at both
+       sizes in the simulator, seed 1 at full size in Verilator)
    * - ``flowtab_parity``
      - the credit word of an idle flow with C = 1 and EC = RC damaged through the flow table's
        fault hook, then that flow and another sending 1-flit packets behind a held link with
@@ -684,9 +709,9 @@ accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``release_postponed``,
-``recovery``, the far-list tests and the ``ecc_double`` tests) it is told so, and then accepts an
-early end that no port event explains. The testbench also checks early ends itself and accepts
-them only where
+``recovery``, ``log_ecc_both``, the far-list tests and the ``ecc_double`` tests) it is told so,
+and then accepts an early end that no port event explains. The testbench also checks early ends
+itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1

@@ -298,7 +298,8 @@ in a chosen cycle replace the receiver's own 0.3 ns after the falling edge.
    * - ``tb_xbar``
      - ``ro_tb_xbar.sv``
      - the crossbar: packets queued by the tests, random valid gaps, the xoff rule (obeyed or
-       ignored), pauses inside a packet, and parity faults and head-less packets placed on flits
+       ignored), pauses inside a packet, parity faults placed on flits (on chosen lanes where a
+       test gives them) and head-less packets
    * - ``tb_receiver``
      - ``ro_tb_receiver.sv``
      - the downstream receiver: credit return with delay, hold and stalls, ACK and NAK with delay,
