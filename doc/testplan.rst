@@ -171,16 +171,20 @@ Tests
        one release of each kind, and a miss is tried again with a new hold, up to four times.
      - passes (each kind met at the first attempt at both sizes, ``make test-sim``)
    * - ``parity``
-     - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
+     - parity errors on head, middle and tail flits, stomp, counter, irq and W1C, and a log entry
+       for each with the packet's flow and the lane with wrong parity
      - passes
    * - ``headless``
-     - head-less runs at an idle port and after a reset in mid-packet, one log entry per run
+     - head-less runs at an idle port and after a reset in mid-packet, one log entry per run with
+       information 0
      - passes
    * - ``missing_tail``
-     - a head while a packet is open ends it with a stomp flit, counter and log
+     - a head while a packet is open ends it with a stomp flit, counter, and a log entry with the
+       flow of the ended packet and information 0
      - passes
    * - ``overlength``
-     - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1
+     - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1, and a log
+       entry for each cut with its flow and information 0
      - passes
    * - ``ack``
      - damaged, lost and NAK acknowledges, counters, log and irq
@@ -188,7 +192,8 @@ Tests
    * - ``registers``
      - reset values, read and write, read-only writes, out-of-range and unmapped or unaligned
        accesses (the former FLOW_CAP address and the addresses past the CAP window included),
-       counter clear, error log overflow and pop, irq and W1C, a cap of 0 on every flow and the
+       counter clear, error log overflow and pop (head-less entries with information 0), irq and
+       W1C, a cap of 0 on every flow and the
        caps raised again, a release of a flow that is not held and of a flow number out of range
      - passes
    * - ``reset_traffic``
@@ -225,7 +230,8 @@ Tests
        at 256, recovery measured
      - passes
    * - ``replay_timeout``
-     - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, log
+     - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, and a log
+       entry for each with flow 0 and the oldest unacknowledged number
      - passes
    * - ``replay_nak_during``
      - a replayed flit damaged and its NAK taken while the replay waits for credits
@@ -271,12 +277,14 @@ Tests
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
-       interrupt and log
+       interrupt, and a first type 5 entry with the address of a damaged entry and a flow of the
+       traffic (0 for a scrub report)
      - passes (11 to 15 of 14 to 18 faults corrected, 3 to 6 of 8 to 11 at the proof size)
    * - ``ecc_double``
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
-       measured, later packets of the damaged flow delivered
+       measured, later packets of the damaged flow delivered, and a log entry with the flow and
+       the address of the damaged entry
      - passes
    * - ``ecc_double_arriving``
      - four double-bit faults while a long packet has stopped arriving behind a held link, until
@@ -291,16 +299,18 @@ Tests
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
-       next packet is intact
+       next packet is intact, and the first log entry has the first poisoned packet's flow and lane
      - passes
    * - ``stall_timeout``
      - the crossbar stops mid-packet with ``STALL_LIMIT`` at 40: the added flit, the discarded
-       rest, counter, log, interrupt and the flow's count; then the link held for credits for
+       rest, counter, interrupt, the flow's count and the first log entry with the flits sent
+       (the added one included); then the link held for credits for
        800 cycles fires nothing
      - passes (the added flit leaves 41 to 43 cycles after the previous flit)
    * - ``nak_limit``
      - every copy of one flit damaged with ``NAK_LIMIT`` at 2: the flit is sent three times, the
-       link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and the log; a reset brings the
+       link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and a type 13 entry with flow 0
+       and the flit's number; a reset brings the
        link back
      - passes
    * - ``scrub``
@@ -312,7 +322,8 @@ Tests
    * - ``scrub_double``
      - ``SCRUB_INTERVAL`` at 2 and one double-bit fault in a full buffer behind a held link: one
        count and one log entry (type 6, flow 0, the address) over three passes, then the read
-       ends the packet and logs the error again with its flow, ``ecc_uncorrectable`` 2
+       ends the packet and logs the error again with its flow and the address,
+       ``ecc_uncorrectable`` 2
      - passes (one report over three passes at both sizes)
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
@@ -322,12 +333,13 @@ Tests
      - a 3-flit packet whose first two flits are acknowledged at once and whose last ACK is placed
        1 cycle before, in and 1 cycle after the cycle in which the replay timer holds 96 (the
        97th cycle after the first ACK): no timer replay for the first two, one counted and logged
-       for the third
+       for the third with flow 0 and the number of the last flit
      - passes
    * - ``nak_next_replay``
      - credits and ACKs held until ``LINK_CREDITS`` flits are out, a NAK of the oldest starts a
        replay that waits for credits, then a NAK of the next new number, twice with
-       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
+       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on,
+       and the first NAK logged with flow 0 and its number
      - passes (no flit resent at either size)
    * - ``irq_clear_meet``
      - IRQ_STATUS.LINK cleared by a write that completes from 16 cycles after to 2 cycles before
@@ -352,7 +364,8 @@ Tests
        missing tail, an xoff discard, a head-less run, a missing tail in the cycle of an xoff
        discard, and an over-length cut ended by a head, twice each. The flits that are not stored
        have wrong parity too. Every counted event has its log entry, matched in any order, and
-       no overflow
+       no overflow. Missing tail and xoff discard entries carry the packet's flow and information 0,
+       and head-less entries information 0
      - fails in the last two cases, each time with one entry missing: the parity entry of the
        head that follows the missing tail and xoff discard, and that of the over-length cut
        (seeds 1 to 4 at both sizes in the simulator, seed 1 at full size in Verilator)
@@ -361,15 +374,17 @@ Tests
        single-bit error in one word and a double-bit error in another, with
        CTRL.QUARANTINE_HOLD set: the packet ends at that flit or the next, the flow is held and
        released, ``ecc_corrected`` and ``ecc_uncorrectable`` 1 each, both interrupt bits, and
-       log entries of types 5 and 6 with the address, type 6 with the flow
+       log entries of types 5 and 6, each with the flow and the address
      - fails: STATUS shows 1 entry, and the type 5 entry is missing (seeds 1 to 4 at both
        sizes in the simulator, seed 1 at full size in Verilator)
    * - ``flowtab_parity``
      - the credit word of an idle flow with C = 1 and EC = RC damaged through the flow table's
        fault hook, then that flow and another sending 1-flit packets behind a held link with
        CTRL.QUARANTINE_HOLD set, for two flows in turn: one ``flowtab_parity`` count, log type 8
-       with the flow, FLOWTAB interrupt, nothing lost or held, the order checked by the model
-       with C = phi at the selection
+       with the flow and exactly one place of the check (the credit and the EC RAM are both
+       damaged, so the selection, the activation or the aging sweep may find it first), FLOWTAB
+       interrupt, nothing lost or held, the order checked by the model with C = phi at the
+       selection
      - passes
    * - ``flowtab_parity_ahead``
      - the same after a packet of a whole quantum, so that EC is one round ahead of RC: the flow
@@ -379,19 +394,22 @@ Tests
      - a fresh end by a double-bit error while the current list is empty and the only other
        candidate waits d lists ahead, for every d that one charge can reach (see "Fresh ends
        ahead of a far list"): the damaged flow comes back into list RC and its next packet
-       leaves ahead of the other flow's, counted by the model for each d
+       leaves ahead of the other flow's, counted by the model for each d, and a type 6 entry with
+       the flow and the damaged address
      - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds
        1 to 3, ``make test-sim``)
    * - ``phi_far_list``
      - the same with a damaged phi found at the selection instead of the double-bit error: the
-       whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow
+       whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow and
+       information 1 (selection)
      - passes (as ``ecc_far_list``)
    * - ``ecc_end_far_list``
      - the case of ``ecc_far_list`` for every d that a charge of k flits can reach, with the
        double-bit end on flit k itself: credits are returned for exactly the reads up to flit k,
        so flit k + 1 is not read in the cycle after it (see "Fresh ends ahead of a far list").
-       A's first packet must leave k flits long, the model must count the case for each d, and
-       ``c_ecc_end_far_list`` (d of 2 or more) must be hit
+       A's first packet must leave k flits long, the model must count the case for each d,
+       ``c_ecc_end_far_list`` (d of 2 or more) must be hit, and a type 6 entry must give the flow
+       and the damaged address
      - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds 1
        to 4, ``make test-sim``)
    * - ``release_postponed``
@@ -719,8 +737,10 @@ in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
 ``scrub_double`` keeps the scrub on and reads the result from the counter instead. When a pass
 after the fault adds no count, the entry was free and another one is damaged, up to eight
-times. The specification does not give the order of banks in the logged address, so the test
-accepts the bank as the high or as the low address bits.
+times.
+
+The specification does not give the order of banks in a logged buffer address, so every test that
+checks one accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``release_postponed``,

@@ -140,6 +140,7 @@ package ro_tb_pkg;
     bit has_head = 1'b1;
     bit has_tail = 1'b1;
     int bad_parity_flit = -1;
+    logic [NUM_WORDS-1:0] bad_parity_lane;
     // flits with wrong parity on chosen lanes, by flit index
     logic [NUM_WORDS-1:0] bad_parity_lanes[int];
     bit predicted_discard;

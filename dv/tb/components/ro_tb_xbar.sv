@@ -76,8 +76,10 @@ class tb_xbar;
     flit.tail   = packet.has_tail && index == packet.data.size() - 1;
     flit.flow   = flit.head ? flow_t'(packet.flow) : flow_t'($urandom);
     flit.parity = even_parity(flit.data);
-    if (index == packet.bad_parity_flit)
-      flit.parity ^= NUM_WORDS'(1'b1) << $urandom_range(NUM_WORDS - 1, 0);
+    if (index == packet.bad_parity_flit) begin
+      packet.bad_parity_lane = NUM_WORDS'(1'b1) << $urandom_range(NUM_WORDS - 1, 0);
+      flit.parity ^= packet.bad_parity_lane;
+    end
     if (packet.bad_parity_lanes.exists(index)) flit.parity ^= packet.bad_parity_lanes[index];
     return flit;
   endfunction

@@ -142,13 +142,55 @@ task automatic thaw_link();
   rx.hold = 1'b0;
 endtask
 
-task automatic check_log_entry(err_type_e kind, int flow);
+// an error log entry that a test expects, a flow or information of -1 is not compared
+typedef struct {
+  err_type_e kind;
+  int flow;
+  int info;
+  int info_other;
+  string cause;
+} log_expect_t;
+
+function automatic log_expect_t log_entry(string cause, err_type_e kind, int flow, int info,
+                                          int info_other = -1);
+  log_expect_t entry;
+  entry.cause = cause;
+  entry.kind = kind;
+  entry.flow = flow;
+  entry.info = info;
+  entry.info_other = info_other;
+  return entry;
+endfunction
+
+function automatic string log_text(log_expect_t entry);
+  return $sformatf("type %0d flow %s information %s", entry.kind,
+                   (entry.flow < 0) ? "any" : $sformatf("%0d", entry.flow),
+                   (entry.info < 0) ? "any" :
+                   (entry.info_other < 0) ? $sformatf("%04h", entry.info) :
+                   $sformatf("%04h or %04h", entry.info, entry.info_other));
+endfunction
+
+function automatic string log_value_text(logic [31:0] value);
+  return $sformatf("type %0d flow %0d information %04h", value[3:0], value[4+:FLOW_W],
+                   value[31:16]);
+endfunction
+
+function automatic bit log_matches(log_expect_t entry, logic [31:0] value);
+  int info = int'(value[31:16]);
+  if (err_type_e'(value[3:0]) != entry.kind) return 1'b0;
+  if (entry.flow >= 0 && value[4+:FLOW_W] != flow_t'(entry.flow)) return 1'b0;
+  if (entry.info < 0) return 1'b1;
+  return info == entry.info || (entry.info_other >= 0 && info == entry.info_other);
+endfunction
+
+// the oldest entry, popped
+task automatic check_log_entry(err_type_e kind, int flow, int info, int info_other = -1);
+  log_expect_t expected = log_entry("", kind, flow, info, info_other);
   logic [31:0] value;
   reg_read(RegErrlogEntry, value);
-  if (err_type_e'(value[3:0]) != kind)
-    ctx.error($sformatf("error log type %0d, expected %0d", value[3:0], kind));
-  else if (flow >= 0 && value[4+:FLOW_W] != flow_t'(flow))
-    ctx.error($sformatf("error log flow %0d, expected %0d", value[4+:FLOW_W], flow));
+  if (!log_matches(expected, value))
+    ctx.error($sformatf("error log entry %s, expected %s", log_value_text(value),
+                        log_text(expected)));
   reg_write(RegErrlogPop, $urandom);
 endtask
 
@@ -158,22 +200,26 @@ task automatic read_counter(int index, output longint value);
   value = longint'(raw);
 endtask
 
-// the first log entry of a type, the entries before it are popped
-task automatic find_log_entry(err_type_e kind, int flow);
+// the first log entry of a type, 0 when there is none, popped with the entries before it
+task automatic pop_log_entry(err_type_e kind, output logic [31:0] found);
   logic [31:0] value;
-  for (int i = 0; i < ERRLOG_DEPTH; i++) begin
+  found = 0;
+  for (int i = 0; i < ERRLOG_DEPTH && found == 0; i++) begin
     reg_read(RegErrlogEntry, value);
     if (value == 0) break;
-    if (err_type_e'(value[3:0]) == kind) begin
-      if (flow >= 0 && value[4+:FLOW_W] != flow_t'(flow))
-        ctx.error($sformatf(
-                  "error log type %0d with flow %0d, expected %0d", kind, value[4+:FLOW_W], flow));
-      reg_write(RegErrlogPop, 0);
-      return;
-    end
+    if (err_type_e'(value[3:0]) == kind) found = value;
     reg_write(RegErrlogPop, 0);
   end
-  ctx.error($sformatf("no error log entry of type %0d", kind));
+  if (found == 0) ctx.error($sformatf("no error log entry of type %0d", kind));
+endtask
+
+task automatic find_log_entry(err_type_e kind, int flow, int info, int info_other = -1);
+  log_expect_t expected = log_entry("", kind, flow, info, info_other);
+  logic [31:0] value;
+  pop_log_entry(kind, value);
+  if (value != 0 && !log_matches(expected, value))
+    ctx.error($sformatf("first error log entry of type %0d is %s, expected %s", kind,
+                        log_value_text(value), log_text(expected)));
 endtask
 
 task automatic check_irq_bit(int irq_bit, string name);

@@ -20,19 +20,20 @@ localparam longint FaultFillLevel = longint'(BUF_FLITS) / 4;
 
 task automatic test_parity();
   tb_packet packet;
-  int flows[$];
+  tb_packet poisoned[$];
   reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
   for (int i = 0; i < 6; i++) begin
     int length = random_range(1, max_length(6));
     packet = xbar.new_packet(1 + i % 3, length);
     packet.bad_parity_flit = (i == 0) ? length - 1 : random_range(0, length - 1);
-    flows.push_back(packet.flow);
+    poisoned.push_back(packet);
     xbar.queue_packet(packet);
     xbar.send(3 - i % 3, random_range(1, max_length(6)));
     wait_drain();
   end
   if (irq !== 1'b1) ctx.error("irq not raised by a parity error");
-  foreach (flows[i]) check_log_entry(ERR_PARITY, flows[i]);
+  foreach (poisoned[i])
+    check_log_entry(ERR_PARITY, poisoned[i].flow, int'(poisoned[i].bad_parity_lane));
   reg_write(RegIrqStatus, word(1 << IRQ_INGRESS));
   wait_cycles(2);
   if (irq !== 1'b0) ctx.error("irq still high after IRQ_STATUS was cleared");
@@ -51,7 +52,7 @@ task automatic test_headless();
     xbar.send(1 + run % 2, random_range(1, max_length(4)));
     wait_drain();
   end
-  for (int run = 0; run < 3; run++) check_log_entry(ERR_HEADLESS, -1);
+  for (int run = 0; run < 3; run++) check_log_entry(ERR_HEADLESS, -1, 0);
   check_counters();
 
   // the rest of a packet cut by a reset arrives head-less
@@ -70,7 +71,7 @@ task automatic test_headless();
     if (value[12:8] != 5'(unsigned'(sb.headless_runs)))
       ctx.error($sformatf("error log holds %0d entries, expected %0d", value[12:8], sb.headless_runs
                 ));
-    check_log_entry(ERR_HEADLESS, -1);
+    check_log_entry(ERR_HEADLESS, -1, 0);
     check_counters();
   end
 endtask
@@ -84,7 +85,7 @@ task automatic test_missing_tail();
     xbar.send((i < 2) ? 3 : packet.flow, random_range(1, max_length(4)));
     wait_drain();
   end
-  for (int i = 0; i < 4; i++) check_log_entry(ERR_MISSING_TAIL, 1 + i % 2);
+  for (int i = 0; i < 4; i++) check_log_entry(ERR_MISSING_TAIL, 1 + i % 2, 0);
   check_counters();
 endtask
 
@@ -97,13 +98,13 @@ task automatic test_overlength();
   xbar.send(3, limit + 1);
   xbar.send(2, 1);
   wait_drain();
-  check_log_entry(ERR_OVERLENGTH, 1);
-  check_log_entry(ERR_OVERLENGTH, 3);
+  check_log_entry(ERR_OVERLENGTH, 1, 0);
+  check_log_entry(ERR_OVERLENGTH, 3, 0);
   reg_write(RegMaxPktLen, 32'd1);
   xbar.send(1, 3);
   xbar.send(2, 1);
   wait_drain();
-  check_log_entry(ERR_OVERLENGTH, 1);
+  check_log_entry(ERR_OVERLENGTH, 1, 0);
   reg_write(RegMaxPktLen, MAX_PKT_LEN);
   xbar.send(1, MAX_PKT_LEN);
   wait_drain();
@@ -287,8 +288,21 @@ task automatic test_ecc_single();
     ctx.error($sformatf("%0d corrected errors for %0d single-bit faults", corrected, flips_done));
   if (corrected > 0) begin
     check_irq_bit(IRQ_ECC_CORRECTED, "ECC_CORRECTED");
-    find_log_entry(ERR_ECC_CORRECTED, -1);
+    check_corrected_entry(flows);
   end
+endtask
+
+// the first corrected-word entry names a damaged entry, with flow 0 from the scrub or the flow
+// of the packet read
+task automatic check_corrected_entry(int flows);
+  logic [31:0] value;
+  bit damaged = 1'b0;
+  pop_log_entry(ERR_ECC_CORRECTED, value);
+  if (value == 0) return;
+  foreach (picked_entries[i]) damaged |= address_of_entry(int'(value[31:16]), picked_entries[i]);
+  if (!damaged || int'(value[4+:FLOW_W]) >= flows)
+    ctx.error($sformatf("error log entry %s names no damaged entry of flows 0 to %0d",
+                        log_value_text(value), flows - 1));
 endtask
 
 // the link runs until the damaged flit ends a packet or everything has drained
@@ -345,6 +359,8 @@ endtask
 task automatic test_ecc_double(bit hold);
   int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
   int flow;
+  int first_flow = NoPacket;
+  int first_entry;
   longint value;
   reg_write(RegScrubInterval, 0);
   reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
@@ -358,6 +374,10 @@ task automatic test_ecc_double(bit hold);
     ecc_double_hit(1, flows, 6, hold ? "" : "ecc_double");
     if (sb.ecc_ends_seen == seen) return;
     flow = sb.ecc_end_flow;
+    if (first_flow == NoPacket) begin
+      first_flow  = flow;
+      first_entry = picked_entries[$];
+    end
     if (!hold || !sb.ecc_end_on_tail) break;
     wait_drain();
   end
@@ -394,7 +414,7 @@ task automatic test_ecc_double(bit hold);
              sb.ecc_ends_seen
          ));
   check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
-  find_log_entry(ERR_ECC_UNCORRECTABLE, -1);
+  find_log_entry(ERR_ECC_UNCORRECTABLE, first_flow, first_entry, bank_low_address(first_entry));
   wait_link_settled();
   check_counters();
 endtask
@@ -449,6 +469,7 @@ endtask
 
 task automatic test_poison();
   tb_packet packet;
+  tb_packet first_poisoned;
   reg_write(RegIrqEnable, word(1 << IRQ_INGRESS));
 
   // whole packets stored behind a held link, the flits after the poisoned one are freed
@@ -458,6 +479,7 @@ task automatic test_poison();
       int length = random_range(2, max_length(12));
       packet = xbar.new_packet(1 + i, length);
       packet.bad_parity_flit = (round == 0) ? i % length : random_range(0, length - 1);
+      if (first_poisoned == null) first_poisoned = packet;
       xbar.queue_packet(packet);
       xbar.send(1 + i, random_range(1, max_length(6)));
     end
@@ -483,7 +505,7 @@ task automatic test_poison();
     wait_drain();
   end
   check_irq_bit(IRQ_INGRESS, "INGRESS");
-  find_log_entry(ERR_PARITY, 1);
+  find_log_entry(ERR_PARITY, first_poisoned.flow, int'(first_poisoned.bad_parity_lane));
   check_counters();
 endtask
 
@@ -537,6 +559,7 @@ endtask
 
 task automatic test_stall_timeout();
   int cap = max_length(8);
+  int first_sent;
   longint sent;
   reg_write(RegStallLimit, StallLimitTest);
   reg_write(RegIrqEnable, word(1 << IRQ_STALL));
@@ -545,14 +568,17 @@ task automatic test_stall_timeout();
   sb.xoff_check = 1'b0;
   for (int round = 0; round < 4; round++) begin
     int length = max_length(24);
+    int cut;
     xbar.send(2, random_range(1, max_length(6)));
-    stall_source(1, length, random_range(1, length - 1), random_range(0, 30));
+    cut = random_range(1, length - 1);
+    if (round == 0) first_sent = cut + 1;
+    stall_source(1, length, cut, random_range(0, 30));
     xbar.send(3, random_range(1, max_length(6)));
     wait_drain();
     probe_flow_count(1, cap);
   end
   check_irq_bit(IRQ_STALL, "STALL");
-  find_log_entry(ERR_STALL, 1);
+  find_log_entry(ERR_STALL, 1, first_sent);
 
   // a link without credits holds the packet and never fires the watchdog
   set_cap(1, BUF_FLITS);
@@ -610,10 +636,10 @@ task automatic test_scrub_double();
   int flows = (NUM_FLOWS < 8) ? NUM_FLOWS - 1 : 8;
   int entry = NoPacket;
   int seen;
-  int address;
   longint base;
   longint value;
   logic [31:0] raw;
+  log_expect_t scrub_entry;
   sb.model.set_fault_injection(1'b1);
   reg_write(RegScrubInterval, 0);
   reg_write(RegIrqEnable, word(1 << IRQ_ECC_UNCORRECTABLE));
@@ -639,15 +665,12 @@ task automatic test_scrub_double();
   end
   sb.expected_count[CntEccUncorrectable]++;
 
-  // the address is in the information field, with either bank order
+  scrub_entry = log_entry("scrub report", ERR_ECC_UNCORRECTABLE, 0, entry,
+                          bank_low_address(entry));
   reg_read(RegErrlogEntry, raw);
-  address = int'(raw[31:16]);
-  if (err_type_e'(raw[3:0]) != ERR_ECC_UNCORRECTABLE || raw[4+:FLOW_W] != '0)
-    ctx.error($sformatf("scrub log entry %08h, expected type %0d with flow 0", raw,
-                        ERR_ECC_UNCORRECTABLE));
-  if (address != entry &&
-      address != (entry % BANK_DEPTH) * NUM_BANKS + entry / BANK_DEPTH)
-    ctx.error($sformatf("scrub log entry for address %0d, entry %0d was damaged", address, entry));
+  if (!log_matches(scrub_entry, raw))
+    ctx.error($sformatf("scrub log entry %s, expected %s", log_value_text(raw),
+                        log_text(scrub_entry)));
   reg_write(RegErrlogPop, 0);
   reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
   check_irq_bit(IRQ_ECC_UNCORRECTABLE, "ECC_UNCORRECTABLE");
@@ -665,20 +688,11 @@ task automatic test_scrub_double();
   sb.ecc_ends_allowed = 1;
   wait_ecc_end(seen);
   if (sb.ecc_ends_seen == seen) ctx.error("the damaged flit ended no packet when it was read");
-  else find_log_entry(ERR_ECC_UNCORRECTABLE, sb.ecc_end_flow);
+  else find_log_entry(ERR_ECC_UNCORRECTABLE, sb.ecc_end_flow, entry, bank_low_address(entry));
   wait_drain();
   wait_link_settled();
   check_counters();
 endtask
-
-// an error log entry that a test expects, a flow or information of -1 is not compared
-typedef struct {
-  err_type_e kind;
-  int flow;
-  int info;
-  int info_other;
-  string cause;
-} log_expect_t;
 
 localparam int MeetBlocker = 0;
 localparam int MeetFirst = 1;
@@ -690,33 +704,6 @@ localparam int MeetHeadless = 2;
 localparam int MeetMissingTailXoff = 3;
 localparam int MeetCutMissingTail = 4;
 localparam int MeetCases = 5;
-
-function automatic log_expect_t log_entry(string cause, err_type_e kind, int flow, int info,
-                                          int info_other = -1);
-  log_expect_t entry;
-  entry.cause = cause;
-  entry.kind = kind;
-  entry.flow = flow;
-  entry.info = info;
-  entry.info_other = info_other;
-  return entry;
-endfunction
-
-function automatic string log_text(log_expect_t entry);
-  return $sformatf("%s (type %0d flow %s information %s)", entry.cause, entry.kind,
-                   (entry.flow < 0) ? "any" : $sformatf("%0d", entry.flow),
-                   (entry.info < 0) ? "any" :
-                   (entry.info_other < 0) ? $sformatf("%04h", entry.info) :
-                   $sformatf("%04h or %04h", entry.info, entry.info_other));
-endfunction
-
-function automatic bit log_matches(log_expect_t entry, logic [31:0] value);
-  int info = int'(value[31:16]);
-  if (err_type_e'(value[3:0]) != entry.kind) return 1'b0;
-  if (entry.flow >= 0 && value[4+:FLOW_W] != flow_t'(entry.flow)) return 1'b0;
-  if (entry.info < 0) return 1'b1;
-  return info == entry.info || (entry.info_other >= 0 && info == entry.info_other);
-endfunction
 
 // STATUS and every entry of the log, popped and matched in any order
 task automatic check_log_entries(log_expect_t expected[$], string label);
@@ -741,13 +728,14 @@ task automatic check_log_entries(log_expect_t expected[$], string label);
     foreach (expected[k])
       if (found == NoPacket && !matched[k] && log_matches(expected[k], value)) found = k;
     if (found == NoPacket)
-      ctx.error($sformatf("%s: unexpected log entry type %0d flow %0d information %04h", label,
-                          value[3:0], value[4+:FLOW_W], value[31:16]));
+      ctx.error($sformatf("%s: unexpected log entry %s", label, log_value_text(value)));
     else matched[found] = 1'b1;
     reg_write(RegErrlogPop, 0);
   end
   foreach (expected[k])
-    if (!matched[k]) ctx.error($sformatf("%s: no log entry of %s", label, log_text(expected[k])));
+    if (!matched[k])
+      ctx.error($sformatf("%s: no log entry of %s (%s)", label, expected[k].cause,
+                          log_text(expected[k])));
   reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
 endtask
 
@@ -880,16 +868,16 @@ task automatic meeting_case(int kind);
   packet.has_tail = kind inside {MeetXoff, MeetHeadless};
   xbar.queue_packet(packet);
   if (!packet.has_tail)
-    expected.push_back(log_entry("missing tail", ERR_MISSING_TAIL, MeetFirst, -1));
+    expected.push_back(log_entry("missing tail", ERR_MISSING_TAIL, MeetFirst, 0));
 
   if (kind inside {MeetXoff, MeetMissingTailXoff}) begin
     xbar.queue_packet(poisoned_packet(MeetXoffFlow, 1, 1'b0, unused));
-    expected.push_back(log_entry("xoff discard", ERR_XOFF_DISCARD, MeetXoffFlow, -1));
+    expected.push_back(log_entry("xoff discard", ERR_XOFF_DISCARD, MeetXoffFlow, 0));
   end else if (kind == MeetHeadless) begin
     packet = poisoned_packet(MeetFirst, headless_flits, 1'b0, unused);
     packet.has_head = 1'b0;
     xbar.queue_packet(packet);
-    expected.push_back(log_entry("head-less run", ERR_HEADLESS, -1, -1));
+    expected.push_back(log_entry("head-less run", ERR_HEADLESS, -1, 0));
   end
 
   if (kind == MeetCutMissingTail) length = limit;
@@ -947,8 +935,6 @@ task automatic test_log_ecc_both();
   int second = (first + random_range(1, CodeBits - 1)) % CodeBits;
   int seen = sb.ecc_ends_seen;
   int order_start;
-  int address;
-  int address_other;
   int ended = NoPacket;
   longint sent;
   longint value;
@@ -986,11 +972,10 @@ task automatic test_log_ecc_both();
   sb.model.note_double_fault();
   sb.ecc_ends_allowed = 1;
   sb.expected_count[CntEccCorrected]++;
-  address = watch_entry;
-  address_other = (watch_entry % BANK_DEPTH) * NUM_BANKS + watch_entry / BANK_DEPTH;
-  expected.push_back(log_entry("double-bit word", ERR_ECC_UNCORRECTABLE, flow, address,
-                               address_other));
-  expected.push_back(log_entry("single-bit word", ERR_ECC_CORRECTED, -1, address, address_other));
+  expected.push_back(log_entry("double-bit word", ERR_ECC_UNCORRECTABLE, flow, watch_entry,
+                               bank_low_address(watch_entry)));
+  expected.push_back(log_entry("single-bit word", ERR_ECC_CORRECTED, flow, watch_entry,
+                               bank_low_address(watch_entry)));
   $display("%0d entry %0d of flit %0d, flow %0d: bit %0d of word %0d, bits %0d and %0d of word %0d",
            ctx.cycle, watch_entry, damaged, flow, single_bit, single_word, first, second,
            double_word);

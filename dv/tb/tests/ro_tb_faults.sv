@@ -3,6 +3,7 @@ localparam int RamBitW = $clog2(RamWordW);
 // fault injection through the bank RAM models, an entry's fault lasts until it is written again
 bit flipped_entries[int];
 int flips_done;
+int picked_entries[$];
 
 // the buffer entry that takes a watched flit, seen on the bank RAM ports before the write edge
 data_t watch_data;
@@ -49,7 +50,18 @@ function automatic int pick_entry();
   if (flipped_entries.num() >= BUF_FLITS) flipped_entries.delete();
   do entry = random_range(0, BUF_FLITS - 1); while (flipped_entries.exists(entry));
   flipped_entries[entry] = 1'b1;
+  picked_entries.push_back(entry);
   return entry;
+endfunction
+
+// The testbench numbers an entry with its bank on top. A logged buffer address may also put the
+// bank below the index, because the specification does not place the bank in it.
+function automatic int bank_low_address(int entry);
+  return (entry % BANK_DEPTH) * NUM_BANKS + entry / BANK_DEPTH;
+endfunction
+
+function automatic bit address_of_entry(int address, int entry);
+  return address == entry || address == bank_low_address(entry);
 endfunction
 
 function automatic void inject_single();

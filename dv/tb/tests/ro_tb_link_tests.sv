@@ -117,6 +117,7 @@ endtask
 // the last ACK of a transfer is lost and the replay timer resends the unacknowledged flits
 task automatic test_replay_timeout();
   int timeouts[$] = '{REPLAY_TIMEOUT_RESET, 100};
+  seq_t oldest[$];
   longint base;
   longint waited;
   rx.replay_counts_exact = 1'b1;
@@ -129,6 +130,7 @@ task automatic test_replay_timeout();
     rx.ack_block   = 1'b1;
     rx.tx_replay_seen = 1'b0;
     wait_cycles(2);
+    oldest.push_back(seq_t'(rx.acked));
     // the timer runs from the last accepted acknowledge or the oldest unacknowledged flit
     base = rx.tx_send_cycle[rx.acked-rx.tx_copy_base];
     if (rx.last_ack_taken > base) base = rx.last_ack_taken;
@@ -149,8 +151,7 @@ task automatic test_replay_timeout();
     wait_recovered();
     stop_load();
   end
-  check_log_entry(ERR_REPLAY_TIMEOUT, -1);
-  check_log_entry(ERR_REPLAY_TIMEOUT, -1);
+  foreach (oldest[i]) check_log_entry(ERR_REPLAY_TIMEOUT, 0, int'(oldest[i]));
   reg_write(RegReplayTimeout, REPLAY_TIMEOUT_RESET);
   check_counters();
 endtask
@@ -331,7 +332,7 @@ task automatic test_nak_limit();
   reg_read(RegStatus, value);
   if (!value[1]) ctx.error($sformatf("STATUS %08h without FATAL_LINK", value));
   check_irq_bit(IRQ_FATAL, "FATAL");
-  find_log_entry(ERR_NAK_LIMIT, -1);
+  find_log_entry(ERR_NAK_LIMIT, 0, int'(seq_t'(target)));
   check_counters();
 
   // a reset brings the link back, what the crossbar still holds is dropped
@@ -416,7 +417,7 @@ task automatic test_ack_timer();
                           offsets[i], value - timeouts_before, offsets[i] > 0));
     if (offsets[i] > 0) begin
       expect_replay(1'b1);
-      find_log_entry(ERR_REPLAY_TIMEOUT, -1);
+      find_log_entry(ERR_REPLAY_TIMEOUT, 0, int'(seq_t'(first + longint'(length) - 1)));
     end
     rx.ack_block = 1'b0;
   end
@@ -431,6 +432,7 @@ task automatic test_nak_next_replay();
   longint first;
   longint replayed_before;
   longint burst;
+  seq_t first_nak;
   rx.replay_counts_exact = 1'b1;
   rx.ack_repeat = 1'b0;
   // the timer would start a replay of its own while every ACK is held
@@ -446,6 +448,7 @@ task automatic test_nak_next_replay();
 
     // replay from o with no credit left
     rx.place_ack(ctx.cycle + 2, 1'b1, first + longint'(round));
+    if (round == 0) first_nak = seq_t'(first);
     sb.expected_count[CntReplay]++;
     wait_cycles(12);
     replayed_before = rx.tx_replayed;
@@ -466,7 +469,7 @@ task automatic test_nak_next_replay();
       ctx.error($sformatf("%0d flits replayed after the NAK of n",
                           rx.tx_replayed - replayed_before));
   end
-  find_log_entry(ERR_NAK, -1);
+  find_log_entry(ERR_NAK, 0, int'(first_nak));
   reg_write(RegReplayTimeout, REPLAY_TIMEOUT_RESET);
   check_counters();
 endtask

@@ -239,7 +239,7 @@ task automatic test_registers();
   reg_write(RegErrlogCtrl, 1);
   reg_read(RegStatus, value);
   if (value[16]) ctx.error("overflow flag not cleared by ERRLOG_CTRL");
-  for (int i = 0; i < ERRLOG_DEPTH; i++) check_log_entry(ERR_HEADLESS, -1);
+  for (int i = 0; i < ERRLOG_DEPTH; i++) check_log_entry(ERR_HEADLESS, -1, 0);
   reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
   reg_check(RegStatus, 0, "STATUS");
   reg_write(RegIrqStatus, 32'hFF);
@@ -502,7 +502,7 @@ task automatic test_strobes();
   reg_read(RegStatus, status);
   if (status[12:8] != 5'd1)
     ctx.error($sformatf("error log holds %0d entries after a refused pop", status[12:8]));
-  check_log_entry(ERR_HEADLESS, -1);
+  check_log_entry(ERR_HEADLESS, -1, 0);
   reg_write(RegIrqStatus, 32'hFF);
   reg_check(RegIrqStatus, 0, "IRQ_STATUS");
 
@@ -609,7 +609,7 @@ task automatic test_apb_read_pwdata();
   reg_check(RegStatus, 32'h0000_0100, "STATUS");
   reg_check(RegIrqStatus, word(1 << IRQ_INGRESS), "IRQ_STATUS");
   if (irq !== 1'b1) ctx.error("irq low after reads of IRQ_STATUS");
-  check_log_entry(ERR_HEADLESS, -1);
+  check_log_entry(ERR_HEADLESS, -1, 0);
   reg_write(RegIrqStatus, 32'hFF);
   reg_write(RegIrqEnable, 0);
 

@@ -845,6 +845,16 @@ task automatic test_release_postponed();
   check_counters();
 endtask
 
+// The idle flow's entry is damaged in both the credit and the EC RAM, so the selection, the
+// activation or the aging sweep may be the first check to read it. The entry must name one.
+task automatic check_credit_fault_entry(int flow);
+  logic [31:0] value;
+  pop_log_entry(ERR_FLOWTAB_PARITY, value);
+  if (value != 0 && (value[4+:FLOW_W] != flow_t'(flow) || !(value[31:16] inside {1, 2, 4})))
+    ctx.error($sformatf("error log entry %s, expected flow %0d checked in one place",
+                        log_value_text(value), flow));
+endtask
+
 // The credit word of an idle flow is damaged in the flow table. Its next activation is not
 // fresh, so the word is used and the flow must get a fresh quantum (C = phi, EC = RC) even with
 // the hold set. A first packet of quantum - 1 flits leaves EC = RC, one of a whole quantum
@@ -880,7 +890,7 @@ task automatic test_flowtab_parity(bit ahead);
     wait_crossbar_idle();
     wait_drain();
     wait_link_settled();
-    find_log_entry(ERR_FLOWTAB_PARITY, flow);
+    check_credit_fault_entry(flow);
     reg_check(RegQuarantineFlow, 0, "QUARANTINE_FLOW");
   end
   reg_check(RegErrlogEntry, 0, "ERRLOG_ENTRY");
@@ -1012,11 +1022,11 @@ task automatic far_list_attempt(int distance, bit phi_fault);
   wait_link_settled();
   $display("MEASURE far_list RC+%0d packets flow/length: %s", distance, flows_since(first_order));
   if (phi_fault) begin
-    find_log_entry(ERR_FLOWTAB_PARITY, FarA);
+    find_log_entry(ERR_FLOWTAB_PARITY, FarA, 1);
   end else begin
     if (sb.ecc_ends_seen == ends_before)
       ctx.error($sformatf("no packet ended by the double-bit error for list RC+%0d", distance));
-    find_log_entry(ERR_ECC_UNCORRECTABLE, FarA);
+    find_log_entry(ERR_ECC_UNCORRECTABLE, FarA, watch_entry, bank_low_address(watch_entry));
   end
   check_counters();
 endtask
@@ -1130,7 +1140,7 @@ task automatic ecc_end_far_attempt(int distance, output bit at_flit);
   else if (!at_flit)
     ctx.error($sformatf("flow %0d's packet ended after %0d flits, not at damaged flit %0d", FarA,
                         a_at == NoPacket ? 0 : sb.order_length[a_at], fault_flit));
-  find_log_entry(ERR_ECC_UNCORRECTABLE, FarA);
+  find_log_entry(ERR_ECC_UNCORRECTABLE, FarA, watch_entry, bank_low_address(watch_entry));
   check_counters();
 endtask
 
