@@ -531,6 +531,50 @@ the text was changed.
        packet and in the cycle of its tail, and a check of the list of every such release in the
        whole unit test; ``release_meets_requeue``
 
+Review of the error report paths
+--------------------------------
+
+The intake kept one report slot per type, sent one report a cycle and dropped a report whose slot
+was still full, so a parity report that waited behind an over-length report of the same cycle was
+lost when the next flit's parity report came. A flit read with one corrected and one uncorrectable
+word gave a single report of the uncorrectable word. The plan gives every intake report type its
+own output register to the guard, two read-path reports to the buffer and eleven sources to the
+guard's log. It was reviewed before its RTL from the requirements, the specification and the plan.
+The review found no fault for reports meeting in one cycle or in consecutive cycles, a full log
+with a pop, parity storms beside framing errors, a flit with both kinds of ECC error, the scrub
+report waiting behind read reports, a missing tail whose head is discarded by the xoff rule, the
+head-less run rule and a reset in mid-operation. Its three findings were fixed in the plan before
+the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - A parity report, raised at the buffer write, came after the framing reports of later
+       transfers in the same cycle, because parity had the lowest rank in the intake.
+     - medium
+     - Parity ranks first among the intake's reports. Reports of different cycles keep the order
+       of the cycles in which they reach the log, which the specification leaves free within its
+       window, so the tests compare the log as a set.
+     - ingress unit test ``ingress_reports``; ``log_parity_overlength``, ``log_report_meetings``
+   * - The planned specification row said that two reports in one cycle are both logged, against
+       the egress rule of one link error a cycle, and gave the guard's own stall and accounting
+       reports no place in the order.
+     - low
+     - The row names every source in rank order and keeps the egress and scheduler at one report
+       a cycle.
+     - ``log_report_meetings``
+   * - The plan stated up to 11 reports a cycle and an offset compare of registered values.
+     - low
+     - At most 9 sources are valid in one cycle (the intake raises at most 3). The offset is a
+       prefix count of the cycle's valid bits, and every source is gated by its valid bit and by
+       an offset below the room, so no source wraps onto an unread entry.
+     - guard unit test, ``make synth``
+
 Open points before release
 --------------------------
 

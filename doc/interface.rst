@@ -482,8 +482,11 @@ Requests that meet
      - the bit stays set
    * - error log pop and a new error
      - both take effect
-   * - two reports to the error log in one cycle
-     - both are logged in the order ingress, buffer, scheduler, egress, as far as space allows
+   * - several reports to the error log in one cycle
+     - every report is logged as far as space allows, in the order ingress (parity, missing tail,
+       over-length, xoff discard, head-less), buffer (uncorrectable before corrected), stall
+       watchdog, scheduler, egress, accounting; the scheduler and the egress give at most one
+       report a cycle (see "Acknowledges" for the link errors)
    * - CAP[f] write (``pready`` in cycle w) and a change of flow f's count in cycle w or w+1
      - both take effect; ``xbar_xoff[f]`` compares the count of each cycle with the old cap up to
        cycle w+1 and with the new cap from w+2
