@@ -9,9 +9,12 @@ from pathlib import Path
 CLOCK = "clk"
 CLOCK_PERIOD_PS = 2500.0
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+ASYNC_CHECKS = ("recovery", "removal")
 
 SLACK_LINE = re.compile(
-    r"slack (\w+) (setup|hold) worst (\S+) total (-?[\d.]+) failing (\d+)$")
+    r"slack (\w+) (setup|hold|recovery|removal) worst (\S+) total (-?[\d.]+) failing (\d+)$")
+ASYNC_LINE = re.compile(r"asynchronous pins (\d+) driven (\d+)$")
 CLOCK_LINE = re.compile(r"clock (\S+) period (-?[\d.]+)$")
 PORTS_LINE = re.compile(r"ports without delay (\d+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
@@ -46,8 +49,12 @@ def read_signoff(path):
         if match := SLACK_LINE.match(line):
             corner, check, worst, total, failing = match.groups()
             if worst == "none":
-                raise CheckError(f"{path.name}:{number}: no timed path at {corner} for {check}")
-            slacks[(corner, check)] = (float(worst), float(total), int(failing))
+                slacks[(corner, check)] = (None, float(total), int(failing))
+            else:
+                slacks[(corner, check)] = (float(worst), float(total), int(failing))
+        elif match := ASYNC_LINE.match(line):
+            figures["async_pins"] = int(match.group(1))
+            figures["async_driven"] = int(match.group(2))
         elif match := CLOCK_LINE.match(line):
             figures["clocks"][match.group(1)] = float(match.group(2))
         elif match := PORTS_LINE.match(line):
@@ -64,15 +71,22 @@ def read_signoff(path):
             figures["core"] = (float(match.group(7)), float(match.group(8)))
         else:
             raise CheckError(f"{path.name}:{number}: unparsed line: {line!r}")
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            if (corner, check) not in slacks:
-                raise CheckError(f"{path.name}: no {check} line for corner {corner}")
-    if CLOCK not in figures["clocks"]:
-        raise CheckError(f"{path.name}: no period for clock {CLOCK}")
-    for key in ("ports_without_delay", "signal_nets", "cells"):
+    for key in ("async_pins", "ports_without_delay", "signal_nets", "cells"):
         if key not in figures:
             raise CheckError(f"{path.name}: section {key} missing")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slacks:
+                raise CheckError(f"{path.name}: no {check} line for corner {corner}")
+            if slacks[(corner, check)][0] is not None:
+                continue
+            if check not in ASYNC_CHECKS:
+                raise CheckError(f"{path.name}: no timed path at {corner} for {check}")
+            if figures["async_driven"]:
+                raise CheckError(f"{path.name}: no timed path at {corner} for {check}, though "
+                                 f"{figures['async_driven']} asynchronous pins are driven")
+    if CLOCK not in figures["clocks"]:
+        raise CheckError(f"{path.name}: no period for clock {CLOCK}")
     return slacks, figures
 
 
@@ -157,9 +171,14 @@ def main():
           f"and {figures['macros']} macros of {figures['macro_area']:.0f} um2, "
           f"die {width:.1f} x {height:.1f} um, core {core_width:.1f} x {core_height:.1f} um, "
           f"utilization {100 * used:.1f}% without taps and fill")
+    print(f"asynchronous pins of registers {figures['async_pins']}, "
+          f"{figures['async_driven']} of them not tied to a constant")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             worst, total, failing = slacks[(corner, check)]
+            if worst is None:
+                print(f"{corner} {check}: no timed path")
+                continue
             print(f"{corner} {check}: worst slack {worst:.1f} ps, total negative {total:.1f} ps, "
                   f"{failing} failing endpoints")
             if worst < 0:
