@@ -76,6 +76,9 @@ module ro_tm
   ro_gate_alist u_alist ();
   ro_gate_ebrr u_ebrr ();
 
+  // the cover point counts that two tests read, never hit in the netlist
+  ro_gate_cover u_cover ();
+
 endmodule
 
 module ro_gate_fbuf;
@@ -112,6 +115,11 @@ module ro_gate_alist;
   task automatic damage_words(input int unsigned flow, input bit credit, input bit phi);
     $error("gate: the list places cannot be damaged in the netlist (flow %0d)", flow);
   endtask
+endmodule
+
+module ro_gate_cover;
+  int release_postponed_hits;
+  int ecc_end_far_hits;
 endmodule
 
 module ro_gate_ebrr;
