@@ -575,6 +575,51 @@ the RTL was written.
        an offset below the room, so no source wraps onto an unread entry.
      - guard unit test, ``make synth``
 
+Review of the two-step log write
+--------------------------------
+
+With every report reaching the guard, the path from the intake's report registers through the
+rank of each source, the write-pointer add, the entry compare and the 11-way select into the log
+entries failed the clock by up to 336 ps in synthesis. The plan splits the write: the accept step
+keeps the rank, the room check, the count, the pointers and the overflow flag, and registers each
+accepted report with its slot, and the write step stores it a cycle later. The entry at the read
+pointer is forwarded from a pending write, so the register block sees every cycle as before. The
+review worked the cases by hand and compared a cycle model of the plan with one of the one-step
+log over four million random cycles (up to 11 reports a cycle, pops, flag clears and resets
+between the steps), with no difference at the ports. Its findings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan argued that no report accepted in a pop cycle can target the freed entry whose
+       write is still pending. It can: 8 reports into an empty log, then a pop and 9 reports,
+       aims the ninth at entry 0 while the first report's write to it is pending. The result is
+       right only because the two writes land on successive edges.
+     - low
+     - The rule is stated as it is: an accepted slot meets a pending slot only at the read pointer
+       in a pop cycle, and the older write lands one edge earlier. The guard checker asserts it.
+     - guard unit test
+   * - A register of the pending count had no reader.
+     - low
+     - Dropped.
+     - ``make lint``
+   * - A clear of the overflow flag and a refused report in one cycle leave the flag set, so it
+       does not rise and IRQ_STATUS.ERRLOG_OVERFLOW is not set again once software has cleared
+       it. This is the design's behavior before the plan as well.
+     - medium
+     - Not changed. Listed in the README's known issues.
+     - none
+   * - "Error log pop and a new error: both take effect" did not say what a pop of an empty log
+       does in the cycle of a report.
+     - low
+     - The specification says that it does nothing, as the design does.
+     - guard unit test
+
 Open points before release
 --------------------------
 
