@@ -21,7 +21,8 @@ The testbench also checks the link on its own, independently of the reference mo
 * inside a packet the link idles no more than two cycles in a row while the next flit has been
   stored and a credit and a replay slot have been free for 5 cycles, unless a replay may run;
 * each flow's packets arrive at the receiver in order with the data, length, head, tail and
-  stomp marks that its crossbar transfers call for;
+  stomp marks that its crossbar transfers call for, except the packets that the reference model
+  finds discarded for space at their room check;
 * ``xbar_xoff`` of every flow agrees with that flow's stored and sent flits and its own cap
   within the timing of the specification;
 * ``xbar_ready``, ``link_valid``, ``xbar_xoff``, ``pready`` and ``irq`` are low in reset and in
@@ -153,6 +154,14 @@ Tests
      - a flow held after a double-bit error with CTRL.QUARANTINE_HOLD set stays held through
        QUARANTINE_RELEASE writes with ``pstrb`` 4'b0001 and 4'b0111, then a full write releases it
      - passes
+   * - ``apb_read_pwdata``
+     - reads with a new ``pwdata`` in the setup cycle and in each access cycle: ID with 0x12345678
+       in the setup and first access cycles and 0x9ABCDEF0 in the second, two counters, and
+       STATUS, IRQ_STATUS and ERRLOG_POP with an error log entry and its interrupt bit present.
+       Reads of a QUANTUM entry, a CAP entry and CTRL change ``pstrb`` as well, which APB4 does
+       not allow a requester but the registers must ignore. Every read returns its register, and
+       no counter, status bit or log entry is cleared. The register unit test makes the same reads
+     - passes
    * - ``release_meets_requeue``
      - with CTRL.QUARANTINE_HOLD set, a flow held after a double-bit error with packets queued is
        released in the cycle in which flow 0 is charged for a 1-flit packet and put back into the
@@ -163,16 +172,33 @@ Tests
        one release of each kind, and a miss is tried again with a new hold, up to four times.
      - passes (each kind met at the first attempt at both sizes, ``make test-sim``)
    * - ``parity``
-     - parity errors on head, middle and tail flits, stomp, counter, error log, irq and W1C
+     - parity errors on head, middle and tail flits, stomp, counter, irq and W1C, and a log entry
+       for each with the packet's flow and the lane with wrong parity
      - passes
    * - ``headless``
-     - head-less runs at an idle port and after a reset in mid-packet, one log entry per run
+     - head-less runs at an idle port and after a reset in mid-packet, one log entry per run with
+       information 0
      - passes
    * - ``missing_tail``
-     - a head while a packet is open ends it with a stomp flit, counter and log
+     - a head while a packet is open ends it with a stomp flit, counter, and a log entry with the
+       flow of the ended packet and information 0
      - passes
+   * - ``missing_tail_room``
+     - behind a held link the buffer fills until heads are refused, then a packet without a tail
+       and a head behind it are queued and the link is released after 0 to 8 cycles, up to 40
+       rounds. At least 4 room checks of the head after the missing tail must be decisive, that
+       is, decided the other way by the reads of one cycle earlier or later
+     - passes (seeds 1 and 2). At full size 4 checks of 4 are decisive and all admitted. At the
+       proof size 10 and 12 of 14 and 16 checks discard the head for space
+   * - ``missing_tail_dropped``
+     - as ``missing_tail_room``, but the head after the missing tail has no tail of its own and a
+       third packet follows it, and credits return in 20 % of the cycles. At least 4 third heads
+       must end a packet that its room check discarded, so they count as missing tails without
+       a stomp flit and reach the scheduler 2 cycles after their transfer
+     - passes at both sizes, 4 such heads and 8 discards
    * - ``overlength``
-     - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1
+     - packets over, at and under a lowered ``MAX_PKT_LEN``, including a limit of 1, and a log
+       entry for each cut with its flow and information 0
      - passes
    * - ``ack``
      - damaged, lost and NAK acknowledges, counters, log and irq
@@ -180,7 +206,8 @@ Tests
    * - ``registers``
      - reset values, read and write, read-only writes, out-of-range and unmapped or unaligned
        accesses (the former FLOW_CAP address and the addresses past the CAP window included),
-       counter clear, error log overflow and pop, irq and W1C, a cap of 0 on every flow and the
+       counter clear, error log overflow and pop (head-less entries with information 0), irq and
+       W1C, a cap of 0 on every flow and the
        caps raised again, a release of a flow that is not held and of a flow number out of range
      - passes
    * - ``reset_traffic``
@@ -217,7 +244,8 @@ Tests
        at 256, recovery measured
      - passes
    * - ``replay_timeout``
-     - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, log
+     - the last ACK of a transfer lost, the timer replays after 96 and after 100 cycles, and a log
+       entry for each with flow 0 and the oldest unacknowledged number
      - passes
    * - ``replay_nak_during``
      - a replayed flit damaged and its NAK taken while the replay waits for credits
@@ -263,12 +291,14 @@ Tests
    * - ``ecc_single``
      - single-bit faults in random buffer entries, about one per 1,000 reads, under random traffic
        with credit stalls: nothing lost, ``ecc_corrected`` between 1 and twice the faults,
-       interrupt and log
+       interrupt, and a first type 5 entry with the address of a damaged entry and a flow of the
+       traffic (0 for a scrub report)
      - passes (11 to 15 of 14 to 18 faults corrected, 3 to 6 of 8 to 11 at the proof size)
    * - ``ecc_double``
      - one double-bit fault in a full buffer of long packets: exactly one packet ends at the
        damaged flit or the next, every other packet intact and in order, counted once, recovery
-       measured, later packets of the damaged flow delivered
+       measured, later packets of the damaged flow delivered, and a log entry with the flow and
+       the address of the damaged entry
      - passes
    * - ``ecc_double_arriving``
      - four double-bit faults while a long packet has stopped arriving behind a held link, until
@@ -283,16 +313,18 @@ Tests
    * - ``poison``
      - parity errors on head, middle and tail flits of stored packets and of packets still
        arriving: the packet ends at the poisoned flit, its later flits never leave, the flow's
-       next packet is intact
+       next packet is intact, and the first log entry has the first poisoned packet's flow and lane
      - passes
    * - ``stall_timeout``
      - the crossbar stops mid-packet with ``STALL_LIMIT`` at 40: the added flit, the discarded
-       rest, counter, log, interrupt and the flow's count; then the link held for credits for
+       rest, counter, interrupt, the flow's count and the first log entry with the flits sent
+       (the added one included); then the link held for credits for
        800 cycles fires nothing
      - passes (the added flit leaves 41 to 43 cycles after the previous flit)
    * - ``nak_limit``
      - every copy of one flit damaged with ``NAK_LIMIT`` at 2: the flit is sent three times, the
-       link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and the log; a reset brings the
+       link goes silent, STATUS.FATAL_LINK, the FATAL interrupt and a type 13 entry with flow 0
+       and the flit's number; a reset brings the
        link back
      - passes
    * - ``scrub``
@@ -304,7 +336,8 @@ Tests
    * - ``scrub_double``
      - ``SCRUB_INTERVAL`` at 2 and one double-bit fault in a full buffer behind a held link: one
        count and one log entry (type 6, flow 0, the address) over three passes, then the read
-       ends the packet and logs the error again with its flow, ``ecc_uncorrectable`` 2
+       ends the packet and logs the error again with its flow and the address,
+       ``ecc_uncorrectable`` 2
      - passes (one report over three passes at both sizes)
    * - ``recovery``
      - the NAK, lost and damaged ACK, double-bit and stall events one after another under the
@@ -314,12 +347,13 @@ Tests
      - a 3-flit packet whose first two flits are acknowledged at once and whose last ACK is placed
        1 cycle before, in and 1 cycle after the cycle in which the replay timer holds 96 (the
        97th cycle after the first ACK): no timer replay for the first two, one counted and logged
-       for the third
+       for the third with flow 0 and the number of the last flit
      - passes
    * - ``nak_next_replay``
      - credits and ACKs held until ``LINK_CREDITS`` flits are out, a NAK of the oldest starts a
        replay that waits for credits, then a NAK of the next new number, twice with
-       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most two flits resent, traffic goes on
+       ``REPLAY_TIMEOUT`` at 0: every flit acknowledged, at most three flits resent, traffic goes on,
+       and the first NAK logged with flow 0 and its number
      - passes (no flit resent at either size)
    * - ``irq_clear_meet``
      - IRQ_STATUS.LINK cleared by a write that completes from 16 cycles after to 2 cycles before
@@ -331,12 +365,40 @@ Tests
        from 6 cycles before to 2 cycles after an ignored NAK: one entry left, the NAK with its
        number
      - passes
+   * - ``log_parity_overlength``
+     - behind a link without credits, a packet of ``MAX_PKT_LEN`` + 3 flits whose flits
+       ``MAX_PKT_LEN`` - 1 and ``MAX_PKT_LEN`` (the over-length cut) have wrong parity on chosen
+       lanes, transferred in consecutive cycles: ``parity_error`` 2, ``overlength`` 1, three log
+       entries in any order (two of type 1 with the lanes as information, one of type 2 with
+       information 0, all of flow 0), no overflow, then the link stream
+     - fails: STATUS shows 2 entries, and the parity entry of the cut flit is missing (seeds 1
+       to 4 at both sizes in the simulator, seed 1 at full size in Verilator)
+   * - ``log_report_meetings``
+     - behind a link without credits, packets with wrong parity on every flit on both sides of a
+       missing tail, an xoff discard, a head-less run, a missing tail in the cycle of an xoff
+       discard, and an over-length cut ended by a head, twice each. The flits that are not stored
+       have wrong parity too. Every counted event has its log entry, matched in any order, and
+       no overflow. Missing tail and xoff discard entries carry the packet's flow and information 0,
+       and head-less entries information 0
+     - fails in the last two cases, each time with one entry missing: the parity entry of the
+       head that follows the missing tail and xoff discard, and that of the over-length cut
+       (seeds 1 to 4 at both sizes in the simulator, seed 1 at full size in Verilator)
+   * - ``log_ecc_both``
+     - one buffer entry of a stored flit, not among the last two of its packet, damaged with a
+       single-bit error in one word and a double-bit error in another, with
+       CTRL.QUARANTINE_HOLD set: the packet ends at that flit or the next, the flow is held and
+       released, ``ecc_corrected`` and ``ecc_uncorrectable`` 1 each, both interrupt bits, and
+       log entries of types 5 and 6, each with the flow and the address
+     - fails: STATUS shows 1 entry, and the type 5 entry is missing (seeds 1 to 4 at both
+       sizes in the simulator, seed 1 at full size in Verilator)
    * - ``flowtab_parity``
      - the credit word of an idle flow with C = 1 and EC = RC damaged through the flow table's
        fault hook, then that flow and another sending 1-flit packets behind a held link with
        CTRL.QUARANTINE_HOLD set, for two flows in turn: one ``flowtab_parity`` count, log type 8
-       with the flow, FLOWTAB interrupt, nothing lost or held, the order checked by the model
-       with C = phi at the selection
+       with the flow and exactly one place of the check (the credit and the EC RAM are both
+       damaged, so the selection, the activation or the aging sweep may find it first), FLOWTAB
+       interrupt, nothing lost or held, the order checked by the model with C = phi at the
+       selection
      - passes
    * - ``flowtab_parity_ahead``
      - the same after a packet of a whole quantum, so that EC is one round ahead of RC: the flow
@@ -346,19 +408,22 @@ Tests
      - a fresh end by a double-bit error while the current list is empty and the only other
        candidate waits d lists ahead, for every d that one charge can reach (see "Fresh ends
        ahead of a far list"): the damaged flow comes back into list RC and its next packet
-       leaves ahead of the other flow's, counted by the model for each d
+       leaves ahead of the other flow's, counted by the model for each d, and a type 6 entry with
+       the flow and the damaged address
      - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds
        1 to 3, ``make test-sim``)
    * - ``phi_far_list``
      - the same with a damaged phi found at the selection instead of the double-bit error: the
-       whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow
+       whole packet leaves, one ``flowtab_parity`` count and log type 8 with the flow and
+       information 1 (selection)
      - passes (as ``ecc_far_list``)
    * - ``ecc_end_far_list``
      - the case of ``ecc_far_list`` for every d that a charge of k flits can reach, with the
        double-bit end on flit k itself: credits are returned for exactly the reads up to flit k,
        so flit k + 1 is not read in the cycle after it (see "Fresh ends ahead of a far list").
-       A's first packet must leave k flits long, the model must count the case for each d, and
-       ``c_ecc_end_far_list`` (d of 2 or more) must be hit
+       A's first packet must leave k flits long, the model must count the case for each d,
+       ``c_ecc_end_far_list`` (d of 2 or more) must be hit, and a type 6 entry must give the flow
+       and the damaged address
      - passes (one case at each d from 1 to 7 at full size and 1 to 2 at the proof size, seeds 1
        to 4, ``make test-sim``)
    * - ``release_postponed``
@@ -501,14 +566,14 @@ Replays are predicted exactly in the directed tests, where each NAK starts one r
 because the ACK repeat every 64 cycles can come after a replay timeout near its reset value of 96.
 The tests that need exact replay counts through long outages raise ``REPLAY_TIMEOUT`` to 256.
 
-After a link event the test waits for full rate, which is 32 accepted new flits in consecutive
-cycles under a load of 8 flows with 1- to 3-flit packets. The time from the event to the first
-of those flits is printed as ``MEASURE recovery <cycles> event <name>`` and must be at most 200
-cycles. The event is the damaged flit for ``nak``, the end of the outage for ``lost_ack`` and
-``damaged_ack``, the first replayed flit for ``timeout`` and ``window_full``, the return of
-credits for ``nak_during_replay`` and ``credits``, the first stomped flit for ``ecc_double`` and
-the watchdog flit for ``stall_timeout``. At the proof size four credits cannot carry
-full rate, so a run there needs only 32 accepted new flits and the limit is not applied.
+After a link event the test waits for 32 accepted new flits in consecutive cycles under a load of
+8 flows with 1- to 3-flit packets. The time from the event to the first of those flits is printed
+as ``MEASURE recovery <cycles> event <name>`` and must be at most 200 cycles. The event is the
+damaged flit for ``nak``, the end of the outage for ``lost_ack`` and ``damaged_ack``, the first
+replayed flit for ``timeout`` and ``window_full``, the return of credits for ``nak_during_replay``
+and ``credits``, the first stomped flit for ``ecc_double`` and the watchdog flit for
+``stall_timeout``. At the proof size four credits cannot carry full rate, so a run there needs
+only 32 accepted new flits and the limit is not applied.
 
 .. list-table::
    :header-rows: 1
@@ -543,6 +608,13 @@ full rate, so a run there needs only 32 accepted new flits and the limit is not 
    * - ``stall_timeout`` (16-flit packet cut after 4 flits)
      - 0 to 20
      - 19 to 24
+
+The requirement (README, "Measured results") counts full rate from its event, the error, NAK,
+lost or damaged ACK, timer expiry or stall, as a flit in every cycle that the receiver accepts, a
+replayed flit that it had discarded included. This measure counts new flits only, so the replayed
+flits that the receiver accepts ahead of the run add to its figure. For ``lost_ack``,
+``damaged_ack``, ``timeout``, ``window_full``, ``nak_during_replay`` and ``credits`` it starts
+after the requirement's event, and the time between the two is not counted.
 
 The ``recovery`` test runs the ``nak``, ``lost_ack``, ``damaged_ack`` (60 cycles), ``ecc_double``
 and ``stall_timeout`` events in one simulation. The ``ecc_double`` and ``stall_timeout`` figures
@@ -679,14 +751,16 @@ in the double-bit tests, so ``ecc_uncorrectable`` counts the damaged read alone.
 
 ``scrub_double`` keeps the scrub on and reads the result from the counter instead. When a pass
 after the fault adds no count, the entry was free and another one is damaged, up to eight
-times. The specification does not give the order of banks in the logged address, so the test
-accepts the bank as the high or as the low address bits.
+times.
+
+The specification does not give the order of banks in a logged buffer address, so every test that
+checks one accepts the bank as the high or as the low address bits.
 
 The reference model runs in every test. In the tests that damage the buffer RAM (``ecc_single``,
 ``scrub``, ``scrub_double``, ``strobe_release``, ``release_meets_requeue``, ``release_postponed``,
-``recovery``, the far-list tests and the ``ecc_double`` tests) it is told so, and then accepts an
-early end that no port event explains. The testbench also checks early ends itself and accepts
-them only where
+``recovery``, ``log_ecc_both``, the far-list tests and the ``ecc_double`` tests) it is told so,
+and then accepts an early end that no port event explains. The testbench also checks early ends
+itself and accepts them only where
 a test expects them. The watchdog flit must follow the last flit that arrived, carry zero data and
 leave 32 to 48 cycles after the previous flit of its packet with ``STALL_LIMIT`` at 40. A double-bit
 fault ends the packet at flit k with ``tail`` and ``stomp``, or flit k leaves as it is and flit k+1
@@ -777,8 +851,8 @@ table of "Acknowledges" in the interface specification, from ``ack``, ``oldest_s
      - ``csr_guard_log_pop`` while a report reaches the error log
      - ``log_pop_meet``
    * - ``c_meet_log_two``
-     - two or more reports to the error log in one cycle (``ing_guard_err_valid``,
-       ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
+     - two or more reports to the error log in one cycle (the bits of ``ing_guard_err_valid``
+       and ``fbuf_guard_err_valid``, ``sched_guard_err_valid``, ``egr_guard_err_valid``, the
        watchdog end, the accounting fault)
      - ``random_errors``
    * - ``c_link_ack_timer``

@@ -42,6 +42,7 @@ package ro_tb_pkg;
   localparam int CntStompSent = 4;
   localparam int CntDiscardXoff = 5;
   localparam int CntDiscardHeadless = 6;
+  localparam int CntDiscardNospace = 8;
   localparam int CntParityError = 9;
   localparam int CntOverlength = 10;
   localparam int CntMissingTail = 11;
@@ -140,6 +141,9 @@ package ro_tb_pkg;
     bit has_head = 1'b1;
     bit has_tail = 1'b1;
     int bad_parity_flit = -1;
+    logic [NUM_WORDS-1:0] bad_parity_lane;
+    // flits with wrong parity on chosen lanes, by flit index
+    logic [NUM_WORDS-1:0] bad_parity_lanes[int];
     bit predicted_discard;
     bit picked_obeying;
     longint first_cycle = -1;
@@ -154,6 +158,8 @@ package ro_tb_pkg;
     bit stomp[$];
     longint arrival[$];
     bit complete;
+    // ended by a missing tail, so its last flit is the added stomp flit
+    bit repaired;
     // a parity error leaves the flits from here on open: stomp may be set and the packet may end early
     int loose_from = -1;
     longint overlength_cycle = -1;

@@ -166,7 +166,10 @@ module ro_tm_tb;
       end
       ctx.cycle++;
       ctx.port = take_sample();
-      if (sb.model_on) sb.model.sample(cycle_t'(ctx.cycle), ctx.port);
+      if (sb.model_on) begin
+        sb.model.sample(cycle_t'(ctx.cycle), ctx.port);
+        sb.follow_space_discards();
+      end
 
       xbar.note_xoff(rst_n ? xbar_xoff : '0);
       if (!rst_n) begin
@@ -338,6 +341,14 @@ module ro_tm_tb;
         cycle_limit = 20_000;
         test_missing_tail();
       end
+      "missing_tail_room": begin
+        cycle_limit = 400_000;
+        test_missing_tail_room();
+      end
+      "missing_tail_dropped": begin
+        cycle_limit = 400_000;
+        test_missing_tail_dropped();
+      end
       "overlength": begin
         cycle_limit = 20_000;
         test_overlength();
@@ -486,6 +497,10 @@ module ro_tm_tb;
         cycle_limit = 60_000;
         test_strobe_release();
       end
+      "apb_read_pwdata": begin
+        cycle_limit = 20_000;
+        test_apb_read_pwdata();
+      end
       "release_meets_requeue": begin
         cycle_limit = 400_000;
         test_release_meets_requeue();
@@ -525,6 +540,18 @@ module ro_tm_tb;
       "ecc_end_far_list": begin
         cycle_limit = 200_000;
         test_ecc_end_far_list();
+      end
+      "log_parity_overlength": begin
+        cycle_limit = 20_000;
+        test_log_parity_overlength();
+      end
+      "log_report_meetings": begin
+        cycle_limit = 40_000;
+        test_log_report_meetings();
+      end
+      "log_ecc_both": begin
+        cycle_limit = 40_000;
+        test_log_ecc_both();
       end
       default: ctx.error($sformatf("no test named %s", test_name));
     endcase
