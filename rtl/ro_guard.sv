@@ -76,9 +76,19 @@ module ro_guard
   log_count_t [NUM_SOURCES-1:0] source_rank;
   logic [NUM_SOURCES-1:0] source_accept;
 
+  logic [NUM_SOURCES-1:0] write_valid_q;
+  logic [NUM_SOURCES-1:0] write_load;
+  log_ptr_t [NUM_SOURCES-1:0] write_slot_d;
+  log_ptr_t [NUM_SOURCES-1:0] write_slot_q;
+  err_report_t [NUM_SOURCES-1:0] write_report_q;
+
   err_report_t [ERRLOG_DEPTH-1:0] log_entry_q;
   logic [ERRLOG_DEPTH-1:0] log_entry_en;
   err_report_t [ERRLOG_DEPTH-1:0] log_entry_d;
+
+  logic log_forward_valid;
+  err_report_t log_forward_report;
+  err_report_t log_read_report;
 
   log_ptr_t log_read_ptr_q;
   log_ptr_t log_write_ptr_q;
@@ -193,16 +203,44 @@ module ro_guard
     end
   end
 
-  // entry writes
+  // accept step
+  // The payload registers load with their source's valid rather than its accept bit, which
+  // comes late out of the rank chain. The accounting payload loads while the fatal flag is clear
+  // instead, because its valid ends the four-term sum. write_valid_q gates every use of a payload.
+  assign write_load = {!fatal_q, source_valid[NUM_SOURCES-2:0]};
+
+  always_comb begin
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      write_slot_d[source] = log_write_ptr_q + log_ptr_t'(source_rank[source]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= '0;
+    end else begin
+      write_valid_q <= source_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (write_load[source]) begin
+        write_slot_q[source]   <= write_slot_d[source];
+        write_report_q[source] <= source_report[source];
+      end
+    end
+  end
+
+  // write step, at most one pending source per entry
   always_comb begin
     log_entry_en = '0;
     log_entry_d  = '0;
     for (int entry = 0; entry < ERRLOG_DEPTH; entry++) begin
       for (int source = 0; source < NUM_SOURCES; source++) begin
-        if (source_accept[source]
-            && (log_write_ptr_q + log_ptr_t'(source_rank[source])) == log_ptr_t'(entry)) begin
+        if (write_valid_q[source] && write_slot_q[source] == log_ptr_t'(entry)) begin
           log_entry_en[entry] = 1'b1;
-          log_entry_d[entry]  = source_report[source];
+          log_entry_d[entry]  = log_entry_d[entry] | write_report_q[source];
         end
       end
     end
@@ -245,8 +283,23 @@ module ro_guard
     end
   end
 
+  // read at the read pointer
+  // A pending write reaches the read pointer only while every entry in the log is pending, and
+  // then the stored entry is stale, so the report is taken from the pending write.
+  always_comb begin
+    log_forward_valid  = 1'b0;
+    log_forward_report = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (write_valid_q[source] && write_slot_q[source] == log_read_ptr_q) begin
+        log_forward_valid  = 1'b1;
+        log_forward_report = log_forward_report | write_report_q[source];
+      end
+    end
+  end
+
+  assign log_read_report = log_forward_valid ? log_forward_report : log_entry_q[log_read_ptr_q];
   assign guard_csr_log_valid = log_count_q != '0;
-  assign guard_csr_log_entry = guard_csr_log_valid ? log_entry_q[log_read_ptr_q] : '0;
+  assign guard_csr_log_entry = guard_csr_log_valid ? log_read_report : '0;
   assign guard_csr_log_count = log_count_q;
   assign guard_csr_log_overflow = overflow_q;
 
