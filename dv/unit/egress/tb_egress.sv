@@ -1574,6 +1574,193 @@ module tb_egress;
       errors++;
     end
   endtask
+  // One-step error log model from the interface specification, stepped with the guard while
+  // log_model_on is set. Only the report ports are modeled, so the stall and accounting sources
+  // must stay quiet while it runs.
+  bit log_model_on;
+  err_report_t log_model[$];
+  logic log_model_overflow;
+
+  always @(posedge clk or negedge rst_n) begin
+    int room;
+    bit refused;
+    if (!rst_n) begin
+      log_model.delete();
+      log_model_overflow = 1'b0;
+    end else if (log_model_on) begin
+      if (csr_guard_log_pop && log_model.size() != 0) void'(log_model.pop_front());
+      room = ERRLOG_DEPTH - log_model.size();
+      refused = 1'b0;
+      for (int port = 0; port < ReportPorts; port++) begin
+        if (report_valid[port] && room > 0) begin
+          log_model.push_back(report[port]);
+          room--;
+        end else if (report_valid[port]) begin
+          refused = 1'b1;
+        end
+      end
+      if (refused) log_model_overflow = 1'b1;
+      else if (csr_guard_log_clear_overflow) log_model_overflow = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    err_report_t front;
+    if (rst_n && log_model_on) begin
+      front = log_model.size() != 0 ? log_model[0] : '0;
+      if (int'(guard_csr_log_count) != log_model.size() || guard_csr_log_entry !== front ||
+          guard_csr_log_valid !== (log_model.size() != 0) ||
+          guard_csr_log_overflow !== log_model_overflow) begin
+        $error("error log count %0d entry %h overflow %0b, model %0d %h %0b", guard_csr_log_count,
+               guard_csr_log_entry, guard_csr_log_overflow, log_model.size(), front,
+               log_model_overflow);
+        errors++;
+      end
+    end
+  end
+
+  // reports on the first ports, a pop and a flag clear in one cycle, given on a falling edge
+  task automatic log_cycle(input int reports, input int first_tag, input bit pop, input bit clear);
+    logic [ReportPorts-1:0] valid;
+    err_report_t [ReportPorts-1:0] cycle_report;
+    valid = '0;
+    cycle_report = '0;
+    for (int port = 0; port < reports; port++) begin
+      valid[port] = 1'b1;
+      cycle_report[port] = make_report(ERR_PARITY, first_tag + port);
+    end
+    report_valid <= valid;
+    report <= cycle_report;
+    csr_guard_log_pop = pop;
+    csr_guard_log_clear_overflow = clear;
+    @(negedge clk);
+    report_valid <= '0;
+    csr_guard_log_pop = 1'b0;
+    csr_guard_log_clear_overflow = 1'b0;
+  endtask
+
+  task automatic expect_log(input string what, input int count, input int tag);
+    err_report_t expected;
+    expected = tag < 0 ? '0 : make_report(ERR_PARITY, tag);
+    if (int'(guard_csr_log_count) != count || guard_csr_log_entry !== expected) begin
+      $error("%s: log count %0d entry %h, expected %0d and %h", what, guard_csr_log_count,
+             guard_csr_log_entry, count, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_overflow(input string what, input logic expected);
+    if (guard_csr_log_overflow !== expected) begin
+      $error("%s: overflow flag %0b, expected %0b", what, guard_csr_log_overflow, expected);
+      errors++;
+    end
+  endtask
+
+  // pops the tags in order, then finds the log empty
+  task automatic drain_log(input string what, input int tags[$]);
+    foreach (tags[i]) pop_expect(make_report(ERR_PARITY, tags[i]));
+    expect_log(what, 0, -1);
+  endtask
+
+  // Reports that meet pops and reads in the cycles around their write. Each case starts from an
+  // empty log, and the model compares the ports in every cycle.
+  task automatic log_write_test();
+    restart_unit();
+    buffer_enable = 1'b0;
+    buffer_early = 1'b0;
+    fbuf_guard_starved = 1'b0;
+    log_model_on = 1'b1;
+
+    // 8 reports into an empty log, then a pop with 9 reports, the last one into the popped entry
+    log_cycle(8, 100, 1'b0, 1'b0);
+    expect_log("eight reports", 8, 100);
+    log_cycle(9, 200, 1'b1, 1'b0);
+    expect_log("pop with nine reports", 16, 101);
+    expect_overflow("pop with nine reports", 1'b0);
+    pop_expect(make_report(ERR_PARITY, 101));
+    expect_log("second pop", 15, 102);
+    pop_expect(make_report(ERR_PARITY, 102));
+    expect_log("third pop", 14, 103);
+    drain_log("nine reports after a pop", {
+              103, 104, 105, 106, 107, 200, 201, 202, 203, 204, 205, 206, 207, 208});
+
+    // a pop in the cycle in which the only entry is pending
+    log_cycle(1, 300, 1'b0, 1'b0);
+    expect_log("one report", 1, 300);
+    log_cycle(0, 0, 1'b1, 1'b0);
+    expect_log("pop of the pending entry", 0, -1);
+
+    // pops of pending entries with reports in the same and the next cycle
+    log_cycle(1, 310, 1'b0, 1'b0);
+    expect_log("one report", 1, 310);
+    log_cycle(2, 320, 1'b1, 1'b0);
+    expect_log("pop with two reports", 2, 320);
+    log_cycle(1, 330, 1'b1, 1'b0);
+    expect_log("pop with one report", 2, 321);
+    drain_log("pops of pending entries", {321, 330});
+
+    // reads in the cycle after an accept, into an empty and a stored log
+    log_cycle(3, 400, 1'b0, 1'b0);
+    expect_log("read after three reports", 3, 400);
+    @(negedge clk);
+    expect_log("read two cycles after", 3, 400);
+    log_cycle(2, 410, 1'b0, 1'b0);
+    expect_log("read after two more reports", 5, 400);
+    drain_log("reads after an accept", {400, 401, 402, 410, 411});
+
+    // a full log with six pending entries, then pops with more reports than room
+    log_cycle(9, 500, 1'b0, 1'b0);
+    log_cycle(1, 510, 1'b0, 1'b0);
+    @(negedge clk);
+    log_cycle(6, 520, 1'b0, 1'b0);
+    expect_log("full log", 16, 500);
+    expect_overflow("full log", 1'b0);
+    log_cycle(3, 530, 1'b1, 1'b0);
+    expect_log("pop with three reports", 16, 501);
+    expect_overflow("pop with three reports", 1'b1);
+    log_cycle(2, 540, 1'b1, 1'b1);
+    expect_log("pop with two reports and a clear", 16, 502);
+    expect_overflow("refusal with a clear", 1'b1);
+    log_cycle(0, 0, 1'b0, 1'b1);
+    expect_overflow("clear", 1'b0);
+    drain_log("full log", {
+              502, 503, 504, 505, 506, 507, 508, 510, 520, 521, 522, 523, 524, 525, 530, 540});
+
+    // reset between the accept and the write, then the log starts empty
+    log_cycle(2, 600, 1'b0, 1'b0);
+    @(negedge clk);
+    log_cycle(3, 610, 1'b0, 1'b0);
+    expect_log("before reset", 5, 600);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_log("after reset", 0, -1);
+    expect_overflow("after reset", 1'b0);
+    @(negedge clk);
+    expect_log("idle after reset", 0, -1);
+    log_cycle(1, 620, 1'b0, 1'b0);
+    expect_log("first report after reset", 1, 620);
+    log_cycle(8, 630, 1'b0, 1'b0);
+    expect_log("reports after reset", 9, 620);
+    drain_log("after reset", {620, 630, 631, 632, 633, 634, 635, 636, 637});
+
+    // reset in the cycle after an accept into an empty log, with a report in that cycle
+    log_cycle(4, 700, 1'b0, 1'b0);
+    report_valid <= ReportPorts'(1);
+    report <= make_report(ERR_PARITY, 710);
+    rst_n = 1'b0;
+    @(negedge clk);
+    report_valid <= '0;
+    rst_n = 1'b1;
+    expect_log("reset with a pending report", 0, -1);
+    @(negedge clk);
+    expect_log("idle after reset", 0, -1);
+    log_cycle(2, 720, 1'b0, 1'b0);
+    drain_log("after a second reset", {720, 721});
+
+    log_model_on = 1'b0;
+  endtask
+
   // cycle watchdog: a hung link, for example one declared broken, fails the test instead of
   // running into the wall-clock limit
   localparam int WatchdogCycles = 100_000;
@@ -1624,6 +1811,7 @@ module tb_egress;
     report = '0;
     csr_guard_log_pop = 1'b0;
     csr_guard_log_clear_overflow = 1'b0;
+    log_model_on = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "egress";
     short_message = '0;
     long_message  = '0;
@@ -1761,6 +1949,7 @@ module tb_egress;
     $display("flits %0d, copies %0d, packets %0d, stomps %0d, damaged acks %0d, replays %0d",
              received_count, copy_count, pkt_sent_count, stomp_sent_count, damaged_count,
              replay_count);
+    log_write_test();
     $display("cycles %0d", total_cycles);
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
