@@ -552,9 +552,9 @@ that total plus the flits of the open packet, less the buffer's read count (flit
 packet in service and flits drained but not yet reported), equals ``BUF_FLITS``.
 
 Error reports enter a 16-entry log. The guard takes eleven report sources, ranked as in the table
-below. In each cycle it writes every valid source, in rank order, as far as the log has room. The
-room is the free entries plus an entry popped in that cycle, and a source that finds no room sets
-the overflow flag, which wins over a clear in the same cycle. At most nine sources are valid in
+below. In each cycle it accepts every valid source, in rank order, as far as the log has room.
+The room is the free entries plus an entry popped in that cycle, and a source that finds no room
+sets the overflow flag, which wins over a clear in the same cycle. At most nine sources are valid in
 one cycle, because the intake raises at most three reports (missing tail, over-length and parity,
 missing tail, xoff discard and parity, or head-less and parity) and the buffer two.
 
@@ -587,10 +587,26 @@ missing tail, xoff discard and parity, or head-less and parity) and the buffer t
      - accounting fault, once when the flag rises
 
 The offset of a source from the write pointer is the count of valid sources ranked before it. A
-source is written only when it is valid and its offset is below the room, so a source past the room
-never wraps onto an unread entry. Each entry then selects the source whose write pointer plus
-offset equals the entry, which takes 16 x 11 pointer compares and an 11:1 select of the report per
-entry.
+source is accepted only when it is valid and its offset is below the room, so a source past the
+room never wraps onto an unread entry. The count, the pointers and the overflow flag are updated
+at the end of the accept cycle, and the count includes the accepted reports from then on.
+
+The entries are written one cycle after the accept. Each source has a pending write register with
+its accept bit (reset), its slot (write pointer plus offset, 4 bits) and its report. The slot and
+the report are loaded in every cycle in which the source is valid, and for the accounting source in
+every cycle in which the fatal flag is clear. The accept bit, and the accounting valid at the end
+of the four-term sum, arrive too late to load the 33 flops of a source. In the next cycle each entry
+takes the report of the pending source whose slot equals the entry. The slots accepted in one cycle
+all differ, so at most one source matches an entry and the select is an AND-OR of eleven reports.
+
+The entry at the read pointer is still pending when every entry in the log is pending, and only
+then. In that case the report is forwarded from the pending source whose slot equals the read
+pointer, and otherwise the stored entry is read. A pop of a pending entry moves the read pointer,
+and the pending write still lands in the freed entry at the end of that cycle. A report accepted in
+the same cycle can take the freed entry (8 reports into an empty log, then a pop with 9 reports).
+Its write lands one edge later, and the newer report is kept. An accepted slot equals a pending
+slot only in this case, in which the pending slot is at the read pointer and is popped in that
+cycle. A reset between the two steps clears the accept bits, and the pending writes are dropped.
 
 The stall watchdog counts the cycles in a row with ``fbuf_guard_starved``. When the count reaches
 STALL_LIMIT (0 turns the watchdog off), it pulses ``guard_fbuf_stall_stomp`` for one cycle and
