@@ -603,7 +603,7 @@ between the steps), with no difference at the ports. Its findings:
      - low
      - The rule is stated as it is: an accepted slot meets a pending slot only at the read pointer
        in a pop cycle, and the older write lands one edge earlier. The guard checker asserts it.
-     - guard unit test
+     - egress unit test (its log cases drive the guard's report inputs)
    * - A register of the pending count had no reader.
      - low
      - Dropped.
@@ -618,7 +618,7 @@ between the steps), with no difference at the ports. Its findings:
        does in the cycle of a report.
      - low
      - The specification says that it does nothing, as the design does.
-     - guard unit test
+     - no test (a pop of an empty log in the cycle of a report is not driven)
 
 Open points before release
 --------------------------
