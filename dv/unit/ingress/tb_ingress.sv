@@ -1525,6 +1525,23 @@ module tb_ingress;
     repeat (XOFF_LAG + 1) @(negedge clk);
   endtask
 
+  // a flit that the intake stores, queued with its expected write
+  function automatic void queue_stored(ref xbar_flit_t flits[$], input xbar_flit_t flit,
+                                       input flow_t flow);
+    expected_writes.push_back(stored(flit, flow));
+    flits.push_back(flit);
+  endfunction
+
+  // An open packet of a flow whose second flit fails parity in word 1, closed by the head of a
+  // held flow: a missing tail with its stomp flit and an xoff discard.
+  function automatic void queue_closed_by_held(ref xbar_flit_t flits[$], input flow_t flow,
+                                               input flow_t held);
+    queue_stored(flits, make_flit(flow, 1'b1, 1'b0), flow);
+    queue_stored(flits, spoil(make_flit(flow, 1'b0, 1'b0), 1), flow);
+    expected_writes.push_back(stomp_flit(flow));
+    flits.push_back(make_flit(held, 1'b1, 1'b1));
+  endfunction
+
   // The last two stored flits of an over-length packet fail parity at the reset limit, the
   // second being the cut flit: one over-length and two parity reports.
   task automatic test_report_cut();
@@ -1572,9 +1589,7 @@ module tb_ingress;
       expected_writes.push_back(stored(flit, flow, i == MAX_PKT_LEN - 1));
       flits.push_back(flit);
     end
-    flit = spoil(make_flit(next, 1'b1, 1'b1), 2);
-    expected_writes.push_back(stored(flit, next));
-    flits.push_back(flit);
+    queue_stored(flits, spoil(make_flit(next, 1'b1, 1'b1), 2), next);
     send_run(flits);
     drain();
     check_events("head behind the cut", 2, 1, 1, 0, 0);
@@ -1592,7 +1607,6 @@ module tb_ingress;
   // and an xoff discard beside that parity report, then a stored head that fails parity too.
   task automatic test_report_xoff();
     xbar_flit_t flits[$];
-    xbar_flit_t flit;
     err_report_t expected[$];
     flow_t flow;
     flow_t held;
@@ -1602,17 +1616,8 @@ module tb_ingress;
     next = flow_of(3);
     hold_flow(held);
     clear_event_counts();
-    flit = make_flit(flow, 1'b1, 1'b0);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
-    flit = spoil(make_flit(flow, 1'b0, 1'b0), 1);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
-    expected_writes.push_back(stomp_flit(flow));
-    flits.push_back(make_flit(held, 1'b1, 1'b1));
-    flit = spoil(make_flit(next, 1'b1, 1'b1), 3);
-    expected_writes.push_back(stored(flit, next));
-    flits.push_back(flit);
+    queue_closed_by_held(flits, flow, held);
+    queue_stored(flits, spoil(make_flit(next, 1'b1, 1'b1), 3), next);
     send_run(flits);
     drain();
     check_events("parity behind an xoff discard", 2, 0, 1, 1, 0);
@@ -1631,7 +1636,6 @@ module tb_ingress;
   // missing tail and an xoff discard, with a stored head that fails parity right after it.
   task automatic test_report_headless();
     xbar_flit_t flits[$];
-    xbar_flit_t flit;
     err_report_t expected[$];
     flow_t flow;
     flow_t held;
@@ -1643,17 +1647,11 @@ module tb_ingress;
     next = flow_of(0);
 
     clear_event_counts();
-    flit = make_flit(flow, 1'b1, 1'b0);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
-    flit = spoil(make_flit(flow, 1'b0, 1'b1), 2);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
+    queue_stored(flits, make_flit(flow, 1'b1, 1'b0), flow);
+    queue_stored(flits, spoil(make_flit(flow, 1'b0, 1'b1), 2), flow);
     flits.push_back(make_flit(stray, 1'b0, 1'b0));
     flits.push_back(make_flit(stray, 1'b0, 1'b1));
-    flit = spoil(make_flit(next, 1'b1, 1'b1), 0);
-    expected_writes.push_back(stored(flit, next));
-    flits.push_back(flit);
+    queue_stored(flits, spoil(make_flit(next, 1'b1, 1'b1), 0), next);
     send_run(flits);
     drain();
     check_events("head-less run beside parity", 2, 0, 0, 0, 2);
@@ -1668,18 +1666,9 @@ module tb_ingress;
     hold_flow(held);
     clear_event_counts();
     flits.delete();
-    flit = make_flit(flow, 1'b1, 1'b0);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
-    flit = spoil(make_flit(flow, 1'b0, 1'b0), 1);
-    expected_writes.push_back(stored(flit, flow));
-    flits.push_back(flit);
-    expected_writes.push_back(stomp_flit(flow));
-    flits.push_back(make_flit(held, 1'b1, 1'b1));
+    queue_closed_by_held(flits, flow, held);
     flits.push_back(make_flit(stray, 1'b0, 1'b1));
-    flit = spoil(make_flit(next, 1'b1, 1'b1), 3);
-    expected_writes.push_back(stored(flit, next));
-    flits.push_back(flit);
+    queue_stored(flits, spoil(make_flit(next, 1'b1, 1'b1), 3), next);
     send_run(flits);
     drain();
     check_events("head-less run behind an xoff discard", 2, 0, 1, 1, 1);
