@@ -617,8 +617,10 @@ between the steps), with no difference at the ports. Its findings:
    * - "Error log pop and a new error: both take effect" did not say what a pop of an empty log
        does in the cycle of a report.
      - low
-     - The specification says that it does nothing, as the design does.
-     - no test (a pop of an empty log in the cycle of a report is not driven)
+     - The specification says that a pop does nothing when the log is empty in the first cycle of
+       its access phase, also when a report is logged in that cycle or the next, as the design
+       does.
+     - no test (a pop of an empty log that meets a report is not driven)
 
 Open points before release
 --------------------------

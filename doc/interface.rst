@@ -481,8 +481,8 @@ Requests that meet
    * - IRQ_STATUS write of 1 and a new event of that bit
      - the bit stays set
    * - error log pop and a new error
-     - both take effect; a pop of an empty log does nothing, also in the cycle in which a report
-       arrives
+     - both take effect; a pop does nothing when the log is empty in the first cycle of its
+       access phase, also when a report is logged in that cycle or the next
    * - several reports to the error log in one cycle
      - every report is logged as far as space allows, in the order ingress (parity, missing tail,
        over-length, xoff discard, head-less), buffer (uncorrectable before corrected), stall
