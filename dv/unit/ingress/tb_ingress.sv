@@ -1527,8 +1527,8 @@ module tb_ingress;
 
   // a flit that the intake stores, queued with its expected write
   function automatic void queue_stored(ref xbar_flit_t flits[$], input xbar_flit_t flit,
-                                       input flow_t flow);
-    expected_writes.push_back(stored(flit, flow));
+                                       input flow_t flow, input logic cut = 1'b0);
+    expected_writes.push_back(stored(flit, flow, cut));
     flits.push_back(flit);
   endfunction
 
@@ -1586,8 +1586,7 @@ module tb_ingress;
     for (int i = 0; i < MAX_PKT_LEN; i++) begin
       flit = make_flit(flow, i == 0, 1'b0);
       if (i == MAX_PKT_LEN - 1) flit = spoil(flit, 0);
-      expected_writes.push_back(stored(flit, flow, i == MAX_PKT_LEN - 1));
-      flits.push_back(flit);
+      queue_stored(flits, flit, flow, i == MAX_PKT_LEN - 1);
     end
     queue_stored(flits, spoil(make_flit(next, 1'b1, 1'b1), 2), next);
     send_run(flits);
